@@ -1,5 +1,16 @@
 module lgn_iommu #(
-    parameter int unsigned ID_WIDTH = 8
+    parameter int unsigned ID_WIDTH         = 8,
+    parameter int unsigned UTLB_ENTRIES     = lgn_pkg::UTLB_ENTRIES,
+    parameter int unsigned MB_DEPTH         = lgn_pkg::MB_DEPTH,
+    parameter int unsigned DS_OUTSTANDING   = lgn_pkg::DS_OUTSTANDING,
+    parameter int unsigned CTX_ENTRIES      = lgn_pkg::CTX_ENTRIES,
+    parameter int unsigned CTX_MB_DEPTH     = lgn_pkg::CTX_MB_DEPTH,
+    parameter int unsigned TLB_SETS         = lgn_pkg::TLB_SETS,
+    parameter int unsigned SP_ENTRIES       = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned TLB_FILLQ_DEPTH  = lgn_pkg::TLB_FILLQ_DEPTH,
+    parameter int unsigned WC_ENTRIES       = lgn_pkg::WC_ENTRIES,
+    parameter int unsigned WALK_SLOTS       = lgn_pkg::WALK_SLOTS,
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::NUM_PORTS * MB_DEPTH + lgn_pkg::CMDQ_CREDITS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -860,7 +871,11 @@ module lgn_iommu #(
   logic tbu_hold;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tbu
-    lgn_tbu u_tbu (
+    lgn_tbu #(
+        .UTLB_ENTRIES  (UTLB_ENTRIES),
+        .MB_DEPTH      (MB_DEPTH),
+        .DS_OUTSTANDING(DS_OUTSTANDING)
+    ) u_tbu (
         .clk_i (unit_clk[GU_TBU0+port]),
         .rst_ni(rst_ni),
         .up    (up_bus[port]),
@@ -909,7 +924,10 @@ module lgn_iommu #(
       .busy_o   (arb_busy)
   );
 
-  lgn_ctx_cache u_ctx_cache (
+  lgn_ctx_cache #(
+      .CTX_ENTRIES (CTX_ENTRIES),
+      .CTX_MB_DEPTH(CTX_MB_DEPTH)
+  ) u_ctx_cache (
       .clk_i  (unit_clk[GU_CTX]),
       .rst_ni (rst_ni),
       .cfg    (cfg_bus),
@@ -922,7 +940,11 @@ module lgn_iommu #(
       .busy_o (ctx_busy)
   );
 
-  lgn_main_tlb u_main_tlb (
+  lgn_main_tlb #(
+      .TLB_SETS       (TLB_SETS),
+      .SP_ENTRIES     (SP_ENTRIES),
+      .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH)
+  ) u_main_tlb (
       .clk_i     (unit_clk[GU_TLB]),
       .rst_ni    (rst_ni),
       .op_in     (pipe_op),
@@ -937,7 +959,9 @@ module lgn_iommu #(
       .busy_o    (tlb_busy)
   );
 
-  lgn_walk_cache u_walk_cache (
+  lgn_walk_cache #(
+      .WC_ENTRIES(WC_ENTRIES)
+  ) u_walk_cache (
       .clk_i   (unit_clk[GU_WC]),
       .rst_ni  (rst_ni),
       .wc      (wc_bus),
@@ -945,7 +969,10 @@ module lgn_iommu #(
       .busy_o  (wc_busy)
   );
 
-  lgn_ptw u_ptw (
+  lgn_ptw #(
+      .WALK_SLOTS      (WALK_SLOTS),
+      .WALK_QUEUE_DEPTH(WALK_QUEUE_DEPTH)
+  ) u_ptw (
       .clk_i   (unit_clk[GU_PTW]),
       .rst_ni  (rst_ni),
       .walk_in (walk_req),

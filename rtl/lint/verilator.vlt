@@ -15,3 +15,19 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'ar_user'*"
 lint_off -rule UNUSEDPARAM -file "rtl/lgn_pkg.sv" -match "*'MEM_RD_BEATS'*"
 lint_off -rule UNUSEDPARAM -file "rtl/lgn_pkg.sv" -match "*'AXI_RESP_OKAY'*"
 lint_off -rule UNUSEDPARAM -file "rtl/lgn_pkg.sv" -match "*'WALK_MAX_READS'*"
+// unit size parameters take the name and default of the package constant that they override, so that the body reads the parameter
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'UTLB_ENTRIES'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'MB_DEPTH'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'MB_IDX_W'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'DS_OUTSTANDING'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'CTX_ENTRIES'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'CTX_IDX_W'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'CTX_MB_DEPTH'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'TLB_SETS'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'TLB_SET_W'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'SP_ENTRIES'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'TLB_FILLQ_DEPTH'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WC_ENTRIES'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_SLOTS'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_SLOT_W'"
+lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_QUEUE_DEPTH'"

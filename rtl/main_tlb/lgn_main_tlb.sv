@@ -1,7 +1,11 @@
 module lgn_main_tlb
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
-(
+#(
+    parameter int unsigned TLB_SETS        = lgn_pkg::TLB_SETS,
+    parameter int unsigned SP_ENTRIES      = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
            lgn_stream_if.sink     op_in,

@@ -1,7 +1,10 @@
 module lgn_ptw
   import lgn_pkg::*;
   import lgn_ptw_pkg::*;
-(
+#(
+    parameter int unsigned WALK_SLOTS       = lgn_pkg::WALK_SLOTS,
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::WALK_QUEUE_DEPTH
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
            lgn_flow_if.sink        walk_in,

@@ -1,7 +1,11 @@
 module lgn_tbu
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING
+) (
     input logic clk_i,
     input logic rst_ni,
 

@@ -1,6 +1,8 @@
 module lgn_walk_cache
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned WC_ENTRIES = lgn_pkg::WC_ENTRIES
+) (
     input  logic            clk_i,
     input  logic            rst_ni,
            lgn_wc_if.cache  wc,
