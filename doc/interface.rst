@@ -1787,7 +1787,9 @@ FQ_CTRL.MSI = 1 these three bits are still set but do not drive
 each time the OR of the enabled fault-queue bits changes from 0 to 1.
 Software clears the bits to allow the next MSI. An error response on a
 fault MSI sets FQ_STATUS.WERR and IRQ_STATUS.FQ_WERR and sends no
-further MSI until the bits are cleared.
+further MSI until software has cleared the enabled fault-queue bits after
+the error. The rise that the error itself causes, when software cleared
+the bits while the failed MSI was in flight, sends no MSI.
 
 Invalidation rules
 ------------------

@@ -206,7 +206,8 @@ module lgn_fltq
   assign csr.tail = tail_q;
   assign csr.record_written = write_ok;
   assign csr.overflow = fault.valid && csr.enable && enable_q && (free_q == '0);
-  assign csr.write_error = write_err || msi_err;
+  assign csr.write_error = write_err;
+  assign csr.msi_error = msi_err;
   assign csr.stall_drop = write_err && buf_rec.stalled;
   assign csr.stall_drop_tag = buf_rec.stall_tag;
   assign perf.fault_record = write_ok;

@@ -18,17 +18,18 @@ interface lgn_fq_csr_if ();
   logic                    record_written;
   logic                    overflow;
   logic                    write_error;
+  logic                    msi_error;
   logic                    stall_drop;
   logic [ STALL_TAG_W-1:0] stall_drop_tag;
 
   modport regs(
       output base_ppn, size_log2, head, enable, msi_enable, msi_addr, msi_data, msi_send,
-      input tail, busy, record_written, overflow, write_error, stall_drop, stall_drop_tag
+      input tail, busy, record_written, overflow, write_error, msi_error, stall_drop, stall_drop_tag
   );
 
   modport fltq(
       input base_ppn, size_log2, head, enable, msi_enable, msi_addr, msi_data, msi_send,
-      output tail, busy, record_written, overflow, write_error, stall_drop, stall_drop_tag
+      output tail, busy, record_written, overflow, write_error, msi_error, stall_drop, stall_drop_tag
   );
 
 endinterface

@@ -313,7 +313,7 @@ module lgn_regs
     irq_set[IRQ_CQ_ERR] = cq.err_irq;
     irq_set[IRQ_FAULT] = fq.record_written;
     irq_set[IRQ_FQ_OVF] = fq.overflow;
-    irq_set[IRQ_FQ_WERR] = fq.write_error;
+    irq_set[IRQ_FQ_WERR] = fq.write_error || fq.msi_error;
   end
 
   assign irq_clear = (write_ok && offset == OFF_IRQ_STATUS) ? wdata[IRQ_W-1:0] : '0;
@@ -327,7 +327,7 @@ module lgn_regs
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       fq_ovf_q <= (fq_ovf_q && !fq_status_clear[0]) || fq.overflow;
-      fq_werr_q <= (fq_werr_q && !fq_status_clear[1]) || fq.write_error;
+      fq_werr_q <= (fq_werr_q && !fq_status_clear[1]) || fq.write_error || fq.msi_error;
     end
   end
 
@@ -371,14 +371,20 @@ module lgn_regs
   // fault MSI on each rise of the enabled fault-queue bits while FQ_CTRL.MSI is set
   logic msi_armed;
   logic msi_armed_q;
+  logic msi_blocked_q;
 
   assign msi_armed = fq_msi_q && |(irq_status_q & irq_enable_q & IRQ_FQ_BITS);
 
+  // A failed fault MSI blocks the next one until software has cleared the enabled bits. Without
+  // this, the FQ_WERR that the error sets would rise again after an earlier clear and send
+  // another MSI to the failing address.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      msi_armed_q <= 1'b0;
+      msi_armed_q   <= 1'b0;
+      msi_blocked_q <= 1'b0;
     end else begin
-      msi_armed_q <= msi_armed;
+      msi_armed_q   <= msi_armed;
+      msi_blocked_q <= fq.msi_error || (msi_blocked_q && msi_armed);
     end
   end
 
@@ -420,6 +426,6 @@ module lgn_regs
   assign fq.msi_enable = fq_msi_q;
   assign fq.msi_addr = {msi_addr_hi_q, msi_addr_lo_q, 2'b00};
   assign fq.msi_data = msi_data_q;
-  assign fq.msi_send = msi_armed && !msi_armed_q;
+  assign fq.msi_send = msi_armed && !msi_armed_q && !msi_blocked_q;
 
 endmodule

@@ -268,9 +268,9 @@ module lgn_fltq_tb;
         end
         void'(expect_records.pop_front());
       end else if (mem.rsp_valid && response_kind) begin
-        if (csr.write_error !== mem.rsp_err || csr.record_written)
+        if (csr.msi_error !== mem.rsp_err || csr.write_error || csr.record_written)
           fail("MSI response reported wrongly");
-      end else if (csr.record_written || csr.write_error || perf.fault_record) begin
+      end else if (csr.record_written || csr.write_error || csr.msi_error || perf.fault_record) begin
         fail("completion pulse without a response");
       end
 

@@ -58,6 +58,11 @@ module lgn_regs_tb;
   assign fq.record_written = irq_events[2];
   assign fq.overflow = irq_events[3];
   assign fq.write_error = irq_events[4];
+
+  // a failed fault MSI, driven by the directed tests only
+  logic msi_error = 1'b0;
+
+  assign fq.msi_error = msi_error;
   assign cq.busy = busy_in;
   assign fq.busy = 1'b0;
 
@@ -128,6 +133,7 @@ module lgn_regs_tb;
   logic in_reset_m;
   logic msi_send_m;
   logic msi_armed_m;
+  logic msi_blocked_m;
   logic [5:0] drops_m[$];
 
   function automatic int find(input int unsigned offset);
@@ -156,6 +162,7 @@ module lgn_regs_tb;
     resume_retry_m = 1'b0;
     msi_send_m = 1'b0;
     msi_armed_m = 1'b0;
+    msi_blocked_m = 1'b0;
     drops_m.delete();
   endtask
 
@@ -247,14 +254,15 @@ module lgn_regs_tb;
       resume_retry_m = 1'b0;
     end
 
-    irq_status_m = (irq_status_m & ~irq_clear) | irq_events;
-    fq_status_m  = (fq_status_m & ~fq_clear) | {irq_events[4], irq_events[3]};
+    irq_status_m = (irq_status_m & ~irq_clear) | irq_events | {fq.msi_error, 4'b0};
+    fq_status_m  = (fq_status_m & ~fq_clear) | {irq_events[4] || fq.msi_error, irq_events[3]};
 
     // one MSI each time the enabled fault-queue bits go from none to some while FQ_CTRL.MSI=1
     begin
       logic armed;
       armed = rw_q['h054][1] && |(irq_status_m & rw_q['h064][4:0] & 5'b11100);
-      msi_send_m = armed && !msi_armed_m;
+      msi_blocked_m = fq.msi_error || (msi_blocked_m && msi_armed_m);
+      msi_send_m = armed && !msi_armed_m && !msi_blocked_m;
       msi_armed_m = armed;
     end
 
@@ -557,6 +565,21 @@ module lgn_regs_tb;
     if (irq !== 1'b1) fail("FAULT does not drive irq_o with FQ_CTRL.MSI=0");
     wr('h054, 32'h3);
     expect_msis("MSI enabled with FAULT set", 4);
+    wr('h060, 32'h1F);
+
+    // a failed fault MSI after software cleared the bits sends nothing until the next clear
+    wr('h064, 32'h1C);
+    @(negedge clk);
+    msi_error = 1'b1;
+    @(negedge clk);
+    msi_error = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_msis("MSI error after the bits were cleared", 4);
+    pulse_events(5'h04);
+    expect_msis("fault while the failed MSI blocks", 4);
+    wr('h060, 32'h14);
+    pulse_events(5'h04);
+    expect_msis("fault after the clear that follows the failed MSI", 5);
     wr('h060, 32'h1F);
     wr('h054, 32'h0);
     wr('h064, 32'h0);
