@@ -4,6 +4,7 @@ module lgn_main_tlb_ind_tb;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned NUM_CTX = 16;
   localparam int unsigned INVAL_LIMIT = 6000;
+  localparam int unsigned WALK_MIN_CYCLES = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -110,6 +111,7 @@ module lgn_main_tlb_ind_tb;
     int unsigned first_cycle;
     int unsigned last_cycle;
     int unsigned seq;
+    bit          optional;
   } first_event_t;
   first_event_t first_expected[$];
   first_event_t first_seen[$];
@@ -207,6 +209,10 @@ module lgn_main_tlb_ind_tb;
 
   function automatic int unsigned set_of(tlb_entry_t e);
     return (e.size == PAGE_4K) ? int'(e.vpn[8:0]) : int'(e.vpn[17:9]);
+  endfunction
+
+  function automatic bit sets_alias(logic [TAG_VPN_W-1:0] vpn);
+    return vpn[8:0] == vpn[17:9];
   endfunction
 
   function automatic bit is_superpage(tlb_entry_t e);
@@ -562,12 +568,14 @@ module lgn_main_tlb_ind_tb;
                       c.entry
                   ) && ((c.entry.size == PAGE_2M) != r.op.pred.first_2m)) begin
                 automatic first_event_t f;
-                second_probe_hits++;
                 f.idx = r.op.pred.idx;
                 f.first_2m = (c.entry.size == PAGE_2M);
                 f.first_cycle = r.accept;
                 f.last_cycle = cycle + 4;
                 f.seq = r.seq;
+                // aliasing set indices put both sizes in the first probe's set, so the hit may come without a second probe
+                f.optional = sets_alias(r.op.req.req.vpn[TAG_VPN_W-1:0]);
+                if (!f.optional) second_probe_hits++;
                 first_expected.push_back(f);
               end
               if (r.op.req.pin) begin
@@ -621,11 +629,12 @@ module lgn_main_tlb_ind_tb;
           pm = pinned_match(r);
           if (pm >= 0 && !entries[pm].dead)
             fail($sformatf("op %0d missed a pinned entry %p", r.seq, entries[pm].e));
-          if (walker_fills && !w.stale && $urandom_range(99) < 70) begin
+          // the walker has eight slots and each walk reads memory, so at most eight fills are owed and none comes sooner
+          if (walker_fills && !w.stale && $urandom_range(99) < 70 && fill_queue.size() < WALK_SLOTS) begin
             automatic queued_fill_t qf;
             qf.fill.entry = truth(int'(w.ctx_idx), w.req.req.vpn[TAG_VPN_W-1:0]);
             qf.fill.ctx_idx = w.ctx_idx;
-            qf.due = cycle + $urandom_range(3, 40);
+            qf.due = cycle + $urandom_range(WALK_MIN_CYCLES, 40);
             fill_queue.push_back(qf);
           end
         end
@@ -786,7 +795,7 @@ module lgn_main_tlb_ind_tb;
     return iv;
   endfunction
 
-  // expect: 0 miss, 1 first-probe hit, 2 second-probe hit; reads < 0 skips the SRAM count
+  // expect: 0 miss, 1 first-probe hit, 2 second-probe hit, 3 either hit; reads < 0 skips the SRAM count
   task automatic expect_lookup(string name, pipe_op_t op, int expect_kind, tlb_entry_t want,
                                int reads = -1);
     int unsigned seq;
@@ -817,6 +826,7 @@ module lgn_main_tlb_ind_tb;
       if (!records[seq].walked) fail($sformatf("%s: expected a miss, got a hit", name));
     end else begin
       int unsigned latency = records[seq].out_cycle - records[seq].accept;
+      if (expect_kind == 3) expect_kind = (latency == 3) ? 2 : 1;
       if (!records[seq].hit) fail($sformatf("%s: expected a hit, got a miss", name));
       else begin
         if (records[seq].rsp.entry != want)
@@ -876,6 +886,8 @@ module lgn_main_tlb_ind_tb;
            inval_out_count,
            marker_count
            ));
+    // required updates first, so that an optional one never takes their match
+    first_expected.sort() with (item.optional);
     foreach (first_expected[i]) begin
       int match = -1;
       for (int k = 0; k < first_seen.size() && match < 0; k++)
@@ -884,7 +896,7 @@ module lgn_main_tlb_ind_tb;
             first_seen[k].first_cycle <= first_expected[i].last_cycle)
         match = k;
       if (match >= 0) first_seen.delete(match);
-      else
+      else if (!first_expected[i].optional)
         fail($sformatf(
              "%s: second-probe hit of op %0d (cycles %0d to %0d) moved no predictor",
              name,
@@ -893,15 +905,22 @@ module lgn_main_tlb_ind_tb;
              first_expected[i].last_cycle
              ));
     end
-    first_expected.delete();
-    first_seen.delete();
-    if (first_updates != second_probe_hits)
+    foreach (first_seen[k])
+      fail($sformatf(
+           "%s: predictor update at cycle %0d (context %0d) without a second-probe hit",
+           name,
+           first_seen[k].first_cycle,
+           first_seen[k].idx
+           ));
+    if (first_updates < second_probe_hits)
       fail($sformatf(
            "%s: %0d predictor updates for %0d second-probe hits",
            name,
            first_updates,
            second_probe_hits
            ));
+    first_expected.delete();
+    first_seen.delete();
     first_updates = 0;
     second_probe_hits = 0;
     if (busy) fail($sformatf("%s: busy_o high when idle", name));
@@ -950,6 +969,21 @@ module lgn_main_tlb_ind_tb;
     op.pred.first_2m = 1;
     expect_lookup("4K second probe", op, 2, e4k, 2);
     if (pred_state[0].first_2m) fail("second-probe hit on 4 KiB did not move the predictor");
+
+    // aliasing set indices: a 2 MiB entry in the set that the 4 KiB probe reads
+    begin
+      logic [TAG_VPN_W-1:0] va_alias = 38'h0040_2a15;
+      tlb_entry_t e_alias = make_entry(0, va_alias, PAGE_2M, 36'h0_6600_0);
+      fill(0, e_alias);
+      wait_quiet();
+      op = make_lookup(0, va_alias, acc(0, 0, 0), 1, 5);
+      op.pred.first_2m = 0;
+      expect_lookup("2M in the aliasing 4K set", op, 3, e_alias);
+      op = make_lookup(0, va_alias, acc(0, 0, 0), 1, 6);
+      op.pred.first_2m = 1;
+      expect_lookup("2M predicted in the aliasing set", op, 1, e_alias);
+      pred_state[0].first_2m = 1'b0;
+    end
 
     // superpages beside the first probe
     op = make_lookup(0, va1g + 38'h3_0001, acc(0, 0, 0), 2, 5);
