@@ -1251,6 +1251,186 @@ module lgn_main_tlb_ind_tb;
     end_phase_checks("invalidation");
   endtask
 
+  // tree-PLRU of one set, held as every way assignment that the victims seen so far allow
+  typedef struct {
+    int       entry[4];
+    bit [2:0] bits;
+  } plru_state_t;
+
+  plru_state_t plru_states[$];
+  bit plru_pinned[int];
+
+  // bits[0] picks the pair (0 ways 0 and 1), bits[1] and bits[2] the way in each pair; an access points them away
+  function automatic plru_state_t plru_touch(plru_state_t s, int way);
+    s.bits[0] = (way < 2);
+    if (way < 2) s.bits[1] = (way == 0);
+    else s.bits[2] = (way == 2);
+    return s;
+  endfunction
+
+  // the documents leave open which way stands in for a pinned tree victim, so any unpinned way may
+  function automatic int plru_victim(plru_state_t s);
+    return s.bits[0] ? 2 + s.bits[2] : s.bits[1];
+  endfunction
+
+  function automatic void plru_hit(int id);
+    if ($test$plusargs("plru_trace")) $display("plru_trace hit %0d", id);
+    foreach (plru_states[i])
+    foreach (plru_states[i].entry[w])
+    if (plru_states[i].entry[w] == id) plru_states[i] = plru_touch(plru_states[i], w);
+  endfunction
+
+  function automatic tlb_entry_t plru_entry(int id);
+    return make_entry(0, 38'h0008_01a7 + 512 * id, PAGE_4K, 36'h0_e000_0 + id);
+  endfunction
+
+  task automatic plru_lookup(int id, int unsigned slot, output bit hit);
+    pipe_op_t op = make_lookup(0, plru_entry(id).vpn, acc(0, 0, 0), 0, slot % 16);
+    int unsigned seq;
+    int unsigned guard = 0;
+    op.pred.first_2m = 0;
+    op.pred.seen_4k = 1;
+    op.pred.seen_2m = 0;
+    wait_quiet();
+    seq = op_seq + 1;
+    send(op);
+    while (!(records.exists(seq) && records[seq].done) && guard < 200) begin
+      tick();
+      guard++;
+    end
+    hit = records.exists(seq) && records[seq].hit;
+    if (!records.exists(seq) || !records[seq].done) fail($sformatf("plru: no answer for entry %0d", id));
+    else if (hit && records[seq].rsp.entry != plru_entry(id))
+      fail($sformatf("plru: entry %0d answered with %p", id, records[seq].rsp.entry));
+  endtask
+
+  task automatic test_plru();
+    localparam int ROUNDS = 72;
+    int present[$];
+    int order[$];
+    int victims[$];
+    int next_id;
+    int checked = 0;
+    int unsigned slot = 0;
+    bit hit;
+
+    // four fills into an empty set, in every way assignment
+    plru_pinned.delete();
+    for (int id = 0; id < 4; id++) begin
+      fill(0, plru_entry(id));
+      wait_quiet();
+      present.push_back(id);
+    end
+    next_id = 4;
+    plru_states.delete();
+    for (int a = 0; a < 4; a++)
+    for (int b = 0; b < 4; b++)
+    for (int c = 0; c < 4; c++)
+    for (int d = 0; d < 4; d++) begin
+      plru_state_t s;
+      if (a == b || a == c || a == d || b == c || b == d || c == d) continue;
+      s.entry[a] = 0;
+      s.entry[b] = 1;
+      s.entry[c] = 2;
+      s.entry[d] = 3;
+      s.bits = '0;
+      s = plru_touch(s, a);
+      s = plru_touch(s, b);
+      s = plru_touch(s, c);
+      s = plru_touch(s, d);
+      plru_states.push_back(s);
+    end
+    foreach (present[i]) begin
+      plru_lookup(present[i], slot++, hit);
+      if (!hit) fail($sformatf("plru: entry %0d missing after four fills into an empty set", present[i]));
+      plru_hit(present[i]);
+    end
+
+    for (int round = 0; round < ROUNDS; round++) begin
+      int predicted = -1;
+      bit agreed = 1;
+      plru_state_t kept[$];
+
+      // a few hits move the tree
+      repeat ($urandom_range(3)) begin
+        int id = present[$urandom_range(present.size() - 1)];
+        plru_lookup(id, slot++, hit);
+        if (!hit) fail($sformatf("plru: entry %0d missed before the fill of round %0d", id, round));
+        plru_hit(id);
+      end
+
+      // one pinned way from a third of the rounds on, two from two thirds
+      if (round == ROUNDS / 3 || round == 2 * ROUNDS / 3) begin
+        int id;
+        do id = present[$urandom_range(present.size() - 1)]; while (plru_pinned.exists(id));
+        begin
+          pipe_op_t op = make_lookup(0, plru_entry(id).vpn, acc(0, 0, 0), 1, slot++ % 16, 1);
+          op.pred.first_2m = 0;
+          op.pred.seen_4k = 1;
+          op.pred.seen_2m = 0;
+          expect_pin($sformatf("plru: pin entry %0d", id), op, XS_OK);
+        end
+        plru_pinned[id] = 1;
+        if ($test$plusargs("plru_trace")) $display("plru_trace pin %0d", id);
+        plru_hit(id);
+      end
+
+      foreach (plru_states[i]) begin
+        int guess = plru_states[i].entry[plru_victim(plru_states[i])];
+        if (plru_pinned.exists(guess)) agreed = 0;
+        else if (predicted < 0) predicted = guess;
+        else if (guess != predicted) agreed = 0;
+      end
+
+      // fill into the full set, then find the entry it replaced
+      fill(0, plru_entry(next_id));
+      wait_quiet();
+      order = present;
+      order.push_back(next_id);
+      order.shuffle();
+      victims.delete();
+      foreach (order[i]) begin
+        plru_lookup(order[i], slot++, hit);
+        if (!hit) victims.push_back(order[i]);
+      end
+      if (victims.size() != 1 || victims[0] == next_id) begin
+        fail($sformatf("plru: round %0d fill of entry %0d left misses on entries %p", round, next_id, victims));
+        break;
+      end
+      if (plru_pinned.exists(victims[0]))
+        fail($sformatf("plru: round %0d evicted pinned entry %0d", round, victims[0]));
+      if (agreed && predicted >= 0) begin
+        checked++;
+        if (victims[0] != predicted)
+          fail($sformatf("plru: round %0d fill of entry %0d replaced entry %0d, tree-PLRU replaces entry %0d",
+                         round, next_id, victims[0], predicted));
+      end
+
+      if ($test$plusargs("plru_trace")) $display("plru_trace fill %0d victim %0d", next_id, victims[0]);
+      foreach (plru_states[i]) begin
+        plru_state_t s = plru_states[i];
+        int way = plru_victim(s);
+        if (plru_pinned.exists(s.entry[way])) begin
+          foreach (s.entry[w]) if (s.entry[w] == victims[0]) way = w;
+        end
+        if (s.entry[way] != victims[0]) continue;
+        s.entry[way] = next_id;
+        kept.push_back(plru_touch(s, way));
+      end
+      if (kept.size() == 0 && plru_states.size() != 0)
+        fail($sformatf("plru: no way assignment under tree-PLRU explains the victim of round %0d", round));
+      plru_states = kept;
+      foreach (present[i]) if (present[i] == victims[0]) present[i] = next_id;
+      next_id++;
+      foreach (order[i]) if (order[i] != victims[0]) plru_hit(order[i]);
+    end
+
+    $display("plru: %0d of %0d victims predicted, %0d way assignments left", checked, ROUNDS, plru_states.size());
+    if (2 * checked < ROUNDS) fail($sformatf("plru: only %0d of %0d victims were predicted", checked, ROUNDS));
+    send_inval(make_inval(INV_ALL, 0, 0, 0, 0));
+    end_phase_checks("plru");
+  endtask
+
   task automatic run_random(int unsigned ops, bit with_reset);
     int unsigned which;
     int unsigned issued = 0;
@@ -1383,6 +1563,7 @@ module lgn_main_tlb_ind_tb;
     test_pinning();
     test_fill_queue();
     test_invalidation();
+    test_plru();
     run_random(3000, 1);
     run_random(3000, 0);
 
