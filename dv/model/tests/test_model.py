@@ -427,6 +427,26 @@ def test_nested_fault_on_stage1_table_record(setup):
     assert outcome.record.gpa == leaf_table_gpa == 0x0100_2000
 
 
+
+@pytest.mark.parametrize("s2_format, gpa", [("sv39x4", (1 << 50) | 0x3000), ("sv48x4", (1 << 50) | 0x3000), ("sv48x4", (1 << 56) - 0x1000)])
+def test_guest_page_fault_keeps_the_whole_gpa(setup, s2_format, gpa):
+    model, image, directory = setup
+    stage2 = image.stage2(s2_format)
+    space, gpa_tables = image.guest_space(stage2, (0x0100_0000, 0x0101_0000))
+    stage1 = image.stage1("sv39", space, gpa_tables)
+    stage1.map(PAGE_VA, gpa, flags=READ)
+    directory.set_context(
+        DID,
+        DeviceContext(
+            mode=Mode.NESTED, s2_sv48=s2_format == "sv48x4", vmid=9, asid=4, s1_root_ppn=stage1.root_ppn, s2_root_ppn=stage2.root_ppn
+        ),
+    )
+    outcome = model.translate(Access(PAGE_VA + 0x18, did=DID, priv=True))
+    assert outcome.cause == Cause.GUEST_PAGE_FAULT
+    assert not outcome.record.s1_table
+    assert outcome.record.gpa == gpa
+    assert outcome.record.encode()[2] == gpa
+
 def test_pin_limit_per_set(setup):
     model, image, _ = setup
     ring, _ = enable_queues(model, image)
