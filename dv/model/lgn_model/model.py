@@ -158,6 +158,9 @@ class IommuModel:
         self.fq_overflow = False
         self.fq_write_error = False
         self.irq_status = 0
+        self.fault_or = False
+        self.fault_msi_blocked = False
+        self.fault_msis = 0
         self.order = 0
         self.invalidations = []
         self.syncs = []
@@ -246,6 +249,9 @@ class IommuModel:
             return False
         if reg == Reg.IRQ_STATUS:
             self.irq_status &= ~value
+            if self.fault_msi_blocked and not self.fault_bits():
+                self.fault_msi_blocked = False
+            self.track_fault_msi()
             return False
         if reg == Reg.RESUME:
             self.resume(bits(value, 13, 8), bool(value & 1))
@@ -253,10 +259,33 @@ class IommuModel:
         self.registers[reg] = value & spec.writable_mask
         if reg in (Reg.CQ_TAIL, Reg.CQ_CTRL):
             self.process_commands()
+        if reg in (Reg.IRQ_ENABLE, Reg.FQ_CTRL):
+            self.track_fault_msi()
         return False
 
     def raise_irq(self, bit):
         self.irq_status |= bit
+        self.track_fault_msi()
+
+    # fault-queue interrupt as MSI
+
+    def fault_bits(self):
+        return self.irq_status & self.registers[Reg.IRQ_ENABLE] & (Irq.FAULT | Irq.FQ_OVF | Irq.FQ_WERR)
+
+    def track_fault_msi(self, own_error=False):
+        """Count the fault MSI that a rise of the enabled fault-queue bits sends."""
+        level = bool(self.fault_bits())
+        rise = level and not self.fault_or
+        self.fault_or = level
+        if rise and self.registers[Reg.FQ_CTRL] & 2 and not self.fault_msi_blocked and not own_error:
+            self.fault_msis += 1
+
+    def fault_msi_error(self):
+        """An error response on a fault MSI: WERR is set, and no MSI goes out until software clears the bits."""
+        self.fq_write_error = True
+        self.fault_msi_blocked = True
+        self.irq_status |= Irq.FQ_WERR
+        self.track_fault_msi(own_error=True)
 
     @property
     def irq_line(self):

@@ -570,3 +570,41 @@ def test_reset_forgets_older_tables(setup):
     model.write_register(Reg.DDT_BASE_LO, directory.base)
     model.write_register(Reg.CTRL, 0x12)
     assert outcome_pas(model, access) == [new_page]
+
+
+def test_fault_msi_after_an_error_response(setup):
+    model, _, _ = setup
+    model.write_register(Reg.IRQ_ENABLE, Irq.FAULT | Irq.FQ_OVF | Irq.FQ_WERR)
+    model.write_register(Reg.FQ_CTRL, 3)
+    model.raise_irq(Irq.FAULT)
+    assert model.fault_msis == 1
+
+    # software clears the bits while the MSI is in flight, and the MSI fails
+    model.write_register(Reg.IRQ_STATUS, 0x1F)
+    model.fault_msi_error()
+    assert model.fault_msis == 1
+    assert model.read_register(Reg.IRQ_STATUS) == (Irq.FQ_WERR, False)
+    assert model.read_register(Reg.FQ_STATUS) == (2, False)
+    assert not model.irq_line
+
+    # a clear that leaves a bit set keeps the block
+    model.raise_irq(Irq.FAULT)
+    model.write_register(Reg.IRQ_STATUS, Irq.FAULT)
+    model.raise_irq(Irq.FAULT)
+    assert model.fault_msis == 1
+
+    # the clear after the error allows the next MSI
+    model.write_register(Reg.IRQ_STATUS, 0x1F)
+    model.write_register(Reg.FQ_STATUS, 3)
+    model.raise_irq(Irq.FAULT)
+    assert model.fault_msis == 2
+    model.raise_irq(Irq.FQ_OVF)
+    assert model.fault_msis == 2
+
+
+def test_fault_bits_send_no_msi_in_wired_mode(setup):
+    model, _, _ = setup
+    model.write_register(Reg.IRQ_ENABLE, Irq.FAULT)
+    model.write_register(Reg.FQ_CTRL, 1)
+    model.raise_irq(Irq.FAULT)
+    assert model.fault_msis == 0 and model.irq_line
