@@ -77,7 +77,6 @@ module lgn_tbu
 
   logic table_lookup;
   lookup_t table_query;
-  logic [TBL_IDX_W-1:0] table_index;
 
   logic [1:0] prefetch_valid_q;
   lookup_t prefetch_q[2];
@@ -86,6 +85,12 @@ module lgn_tbu
   logic [1:0] new_page_from_hit;
   lookup_t hit_page_query[2];
   lookup_t fill_page_query;
+
+  // the registered lookup of AR and AW, one cycle after their handshake
+  logic utlb_busy;
+  logic [1:0] late_fire;
+  logic [1:0] late_hit;
+  lookup_t late_query[2];
 
   always_comb begin
     query[LP_AR] =
@@ -103,25 +108,24 @@ module lgn_tbu
         query[LP_TBL] = prefetch_q[1];
       end
     end
-    for (int port = 0; port < LOOKUP_PORTS; port++) begin
-      query_tag[port] = query[port].tag;
-    end
+    // the miss buffer is matched by the registered lookup of AR and AW
+    query_tag[LP_AR] = late_query[0].tag;
+    query_tag[LP_AW] = late_query[1].tag;
+    query_tag[LP_TBL] = query[LP_TBL].tag;
   end
 
   always_comb begin
-    // a port is active on its handshake, taken here without the reset that gates the readies
-    alloc_active = {table_lookup || (|prefetch_take), new_valid & accept_room & {2{!ctl.hold}}};
+    // AR and AW allocate from their registered lookup, one cycle after the handshake
+    alloc_active = {table_lookup || (|prefetch_take), late_fire};
     for (int ch = 0; ch < 2; ch++) begin
-      alloc_req[ch] = new_fire[ch] && !hit[ch] && !match[ch];
+      alloc_req[ch] = late_fire[ch] && !late_hit[ch] && !match[ch];
       alloc[ch].owner_valid = 1'b1;
-      alloc[ch].owner = new_index[ch];
       alloc[ch].prefetch = 1'b0;
-      alloc[ch].query = query[ch];
+      alloc[ch].query = late_query[ch];
     end
     alloc_req[LP_TBL] = !hit[LP_TBL] && !match[LP_TBL] &&
         (table_lookup || ((|prefetch_take) && prefetch_room));
     alloc[LP_TBL].owner_valid = table_lookup;
-    alloc[LP_TBL].owner = table_index;
     alloc[LP_TBL].prefetch = !table_lookup;
     alloc[LP_TBL].query = query[LP_TBL];
   end
@@ -163,8 +167,9 @@ module lgn_tbu
     rsp_held.ppn  = xreq.rsp.entry.ppn;
   end
 
-  // the tag page number of the answer is not needed, the miss buffer keeps the full one
-  assign unused_rsp_vpn = ^xreq.rsp.entry.vpn;
+  // the tag page number of the answer is not needed, the miss buffer keeps the full one, and
+  // the owner flag is read inside the miss buffer
+  assign unused_rsp_vpn = ^{xreq.rsp.entry.vpn, rsp_entry.owner_valid};
 
   lgn_tbu_utlb u_utlb (
       .clk_i,
@@ -174,6 +179,9 @@ module lgn_tbu
       .hit_held_o         (hit_held),
       .hit_page_o         (hit_page),
       .channel_fire_i     (new_fire),
+      .late_fire_o        (late_fire),
+      .late_hit_o         (late_hit),
+      .late_query_o       (late_query),
       .fill_valid_i       (answer_fill),
       .fill_i             (fill),
       .fill_filter_i      (fill_filter),
@@ -184,7 +192,8 @@ module lgn_tbu
       .new_page_o         (new_page),
       .new_page_from_hit_o(new_page_from_hit),
       .hit_page_query_o   (hit_page_query),
-      .fill_page_query_o  (fill_page_query)
+      .fill_page_query_o  (fill_page_query),
+      .busy_o             (utlb_busy)
   );
 
   logic mb_stalled;
@@ -216,21 +225,13 @@ module lgn_tbu
       .busy_o         (mb_busy)
   );
 
-  // Next-page prefetch, one pending per channel. The page is staged for a cycle, because it is
-  // chosen by the micro-TLB hit at the upstream handshake.
-  logic [1:0] stage_valid_q;
-  logic [1:0] stage_from_hit_q;
-  lookup_t stage_hit_q[2];
-  lookup_t stage_fill_q;
-
+  // Next-page prefetch, one pending per channel, triggered by the registered lookup or a fill.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      stage_valid_q <= '0;
       prefetch_valid_q <= '0;
     end else begin
-      stage_valid_q <= new_page;
       for (int ch = 0; ch < 2; ch++) begin
-        if (stage_valid_q[ch] && (ctl.pf_dist != '0)) begin
+        if (new_page[ch] && (ctl.pf_dist != '0)) begin
           prefetch_valid_q[ch] <= 1'b1;
         end else if (prefetch_take[ch]) begin
           prefetch_valid_q[ch] <= 1'b0;
@@ -240,12 +241,9 @@ module lgn_tbu
   end
 
   always_ff @(posedge clk_i) begin
-    stage_from_hit_q <= new_page_from_hit;
-    stage_hit_q <= hit_page_query;
-    stage_fill_q <= fill_page_query;
     for (int ch = 0; ch < 2; ch++) begin
-      if (stage_valid_q[ch]) begin
-        prefetch_q[ch] <= stage_from_hit_q[ch] ? stage_hit_q[ch] : stage_fill_q;
+      if (new_page[ch]) begin
+        prefetch_q[ch] <= new_page_from_hit[ch] ? hit_page_query[ch] : fill_page_query;
       end
     end
   end
@@ -288,13 +286,13 @@ module lgn_tbu
       .new_hit_i          (hit[1:0]),
       .new_held_i         (hit_held[0:1]),
       .new_page_i         (hit_page),
-      .new_match_i        (match[1:0]),
-      .new_match_slot_i   (match_slot[0:1]),
-      .new_gnt_i          (alloc_gnt[1:0]),
-      .new_gnt_slot_i     (alloc_slot[0:1]),
+      .late_hit_i         (late_hit),
+      .late_match_i       (match[1:0]),
+      .late_match_slot_i  (match_slot[0:1]),
+      .late_gnt_i         (alloc_gnt[1:0]),
+      .late_gnt_slot_i    (alloc_slot[0:1]),
       .lookup_valid_o     (table_lookup),
       .lookup_query_o     (table_query),
-      .lookup_index_o     (table_index),
       .lookup_hit_i       (hit[LP_TBL]),
       .lookup_held_i      (hit_held[LP_TBL]),
       .lookup_match_i     (match[LP_TBL]),
@@ -308,8 +306,6 @@ module lgn_tbu
       .rsp_held_i         (rsp_held),
       .rsp_perm_i         (xreq.rsp.entry.perm),
       .rsp_dirty_i        (xreq.rsp.entry.dirty),
-      .rsp_owner_valid_i  (rsp_entry.owner_valid),
-      .rsp_owner_i        (rsp_entry.owner),
       .rsp_access_i       (rsp_entry.query.access),
       .resume_term_i      (resume_term),
       .dn_room_i          (dn_room),
@@ -410,11 +406,10 @@ module lgn_tbu
   logic addr_pending_q;
   logic [1:0] hit_fire;
 
-  // handshakes and hits are counted a cycle late, because hits come from the compare at the
-  // handshake
+  // handshakes and hits are counted from the registered lookup
   logic [1:0] xlate_fire_q;
   logic [1:0] hit_fire_q;
-  assign hit_fire = new_fire & hit[1:0];
+  assign hit_fire = late_hit;
 
   // the owed count saturates, so a long run of paired handshakes can lose pulses
   function automatic logic [PERF_OWED_W-1:0] owed_next(input logic [PERF_OWED_W-1:0] owed,
@@ -442,7 +437,7 @@ module lgn_tbu
       addr_pending_q <= 1'b0;
     end else begin
       perf_xlate_q <= (xlate_owed_q != '0) || (|xlate_fire_q);
-      xlate_fire_q <= new_fire;
+      xlate_fire_q <= late_fire;
       perf_hit_q <= (hit_owed_q != '0) || (|hit_fire_q);
       hit_fire_q <= hit_fire;
       xlate_owed_q <= xlate_owed_d;
@@ -457,7 +452,7 @@ module lgn_tbu
   assign ctl.stalled = mb_stalled;
   assign ctl.prev_epoch_empty = prev_epoch_empty;
   assign ctl.idle = !(order_busy || mb_busy || dn_busy || err_busy || (|prefetch_valid_q) ||
-                      (|stage_valid_q) || (xlate_owed_q != '0) || (hit_owed_q != '0) ||
+                      utlb_busy || (xlate_owed_q != '0) || (hit_owed_q != '0) ||
                       (|xlate_fire_q) || (|hit_fire_q) || perf_xlate_q || perf_hit_q);
 
 endmodule

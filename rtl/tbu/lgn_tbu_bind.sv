@@ -37,3 +37,32 @@ bind lgn_tbu lgn_tbu_chk u_chk (
 );
 
 bind lgn_tbu_order lgn_tbu_order_reset_chk u_reset_chk (.*);
+
+bind lgn_tbu lgn_tbu_late_chk u_late_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .table_valid       (u_order.valid_q),
+    .table_state       (u_order.state_q),
+    .late_pending      (u_order.late_q),
+    .late_index        (u_order.staged_index_q),
+    .late_hit          (u_order.late_hit_i),
+    .flip              (u_order.flip),
+    .table_load        (u_order.table_load),
+    .chosen            (u_order.chosen),
+    .fast_load         (u_order.fast_load),
+    .same_id           (u_order.same_id),
+    .late_fire         (late_fire),
+    .alloc_gnt         (alloc_gnt),
+    .match             (match),
+    .match_slot        (match_slot),
+    .answer            (answer),
+    .rsp_slot          (xreq.rsp.slot),
+    .filter_load_hit   (u_utlb.load_from_hit),
+    .inval_valid       (u_utlb.inval_valid_i),
+    .utlb_valid        (u_utlb.valid_q),
+    .utlb_slot         (u_utlb.slot_q),
+    .port_match        (u_utlb.port_match),
+    .fill_valid        (u_utlb.fill_valid_i),
+    .fill_slot         (u_utlb.fill_slot),
+    .first_free        (u_utlb.first_free)
+);

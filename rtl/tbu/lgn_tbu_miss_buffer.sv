@@ -49,8 +49,7 @@ module lgn_tbu_miss_buffer
   alloc_t [MB_DEPTH-1:0] entry_q;
 
   logic req_valid_q;
-  tbu_req_t req_q[LOOKUP_PORTS];
-  logic [LOOKUP_PORTS-1:0] req_pick_q;
+  tbu_req_t req_q;
 
   logic answer;
   logic resume;
@@ -188,8 +187,8 @@ module lgn_tbu_miss_buffer
     end
   end
 
-  // Every candidate is loaded beside the queued request and the late choice of the direct one
-  // is registered on its own, because it follows the hits and matches of the handshake.
+  // The queued request goes first, else the first taken candidate. The lookups of AR and AW
+  // come from registers, so the choice is made here.
   function automatic tbu_req_t request_of(input logic prefetch, input logic [MB_IDX_W-1:0] slot,
                                           input lookup_t source);
     tbu_req_t request;
@@ -202,27 +201,25 @@ module lgn_tbu_miss_buffer
     return request;
   endfunction
 
-  tbu_req_t req_d[LOOKUP_PORTS];
-  logic [LOOKUP_PORTS-1:0] req_pick_d;
+  tbu_req_t req_d;
   always_comb begin
+    req_d = '0;
     for (int k = 0; k < LOOKUP_PORTS; k++) begin
-      req_d[k] = request_of(landing[k].prefetch, candidate_index[k], landing[k].query);
+      if (direct_candidate[k]) begin
+        req_d = req_d | request_of(landing[k].prefetch, candidate_index[k], landing[k].query);
+      end
     end
-    req_pick_d = direct_candidate;
     if (queued_any) begin
-      req_d[0] =
+      req_d =
           request_of(entry_q[queued_index].prefetch, queued_index, entry_q[queued_index].query);
-      req_pick_d = LOOKUP_PORTS'(1);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       req_valid_q <= 1'b0;
-      req_pick_q  <= LOOKUP_PORTS'(1);
     end else if (req_load) begin
       req_valid_q <= queued_any || alloc_any;
-      req_pick_q  <= req_pick_d;
     end
   end
 
@@ -233,15 +230,7 @@ module lgn_tbu_miss_buffer
   end
 
   assign req_valid_o = req_valid_q;
-
-  always_comb begin
-    req_o = '0;
-    for (int k = 0; k < LOOKUP_PORTS; k++) begin
-      if (req_pick_q[k]) begin
-        req_o = req_o | req_q[k];
-      end
-    end
-  end
+  assign req_o = req_q;
 
   // entry states, answers and resumes first, then the new entries
   mb_state_e [MB_DEPTH-1:0] state_kept;

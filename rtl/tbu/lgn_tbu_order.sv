@@ -13,15 +13,17 @@ module lgn_tbu_order
     input  logic  [          1:0] new_hit_i,
     input  held_t                 new_held_i      [2],
     input  logic  [    PPN_W-1:0] new_page_i      [2],
-    input  logic  [          1:0] new_match_i,
-    input  logic  [ MB_IDX_W-1:0] new_match_slot_i[2],
-    input  logic  [          1:0] new_gnt_i,
-    input  logic  [ MB_IDX_W-1:0] new_gnt_slot_i  [2],
+
+    // the registered lookup of the handshakes one cycle earlier, and their miss-buffer entries
+    input  logic  [          1:0] late_hit_i,
+    input  logic  [          1:0] late_match_i,
+    input  logic  [ MB_IDX_W-1:0] late_match_slot_i[2],
+    input  logic  [          1:0] late_gnt_i,
+    input  logic  [ MB_IDX_W-1:0] late_gnt_slot_i  [2],
 
     // lookup again for a transaction without a translation
     output logic                    lookup_valid_o,
     output lookup_t                 lookup_query_o,
-    output logic    [TBL_IDX_W-1:0] lookup_index_o,
     input  logic                    lookup_hit_i,
     input  held_t                   lookup_held_i,
     input  logic                    lookup_match_i,
@@ -37,8 +39,6 @@ module lgn_tbu_order
     input held_t                         rsp_held_i,
     input perm_t                         rsp_perm_i,
     input logic                          rsp_dirty_i,
-    input logic                          rsp_owner_valid_i,
-    input logic          [TBL_IDX_W-1:0] rsp_owner_i,
     input access_t                       rsp_access_i,
     input logic                          resume_term_i,
 
@@ -80,7 +80,9 @@ module lgn_tbu_order
     OS_READY  = 3'd2,
     OS_ISSUED = 3'd3,
     OS_TERM   = 3'd4,
-    OS_ERROR  = 3'd5
+    OS_ERROR  = 3'd5,
+    // accepted, its lookup not yet resolved: the registered lookup decides the next cycle
+    OS_NEW    = 3'd6
   } order_state_e;
 
   typedef logic [TBL_DEPTH-1:0] vec_t;
@@ -89,6 +91,8 @@ module lgn_tbu_order
   vec_t write_q;
   vec_t epoch_q;
   vec_t dropped_q;
+  // the entry allocated the miss-buffer entry it waits for, so the answer names it
+  vec_t owner_q;
   vec_t [TBL_DEPTH-1:0] dep_id_q;
   vec_t [TBL_DEPTH-1:0] dep_write_q;
   order_state_e [TBL_DEPTH-1:0] state_q;
@@ -97,6 +101,7 @@ module lgn_tbu_order
   held_t [TBL_DEPTH-1:0] held_q;
   held_t [TBL_DEPTH-1:0] held_view;
   logic [1:0] staged_q;
+  logic [1:0] late_q;
   logic [TBL_IDX_W-1:0] staged_index_q[2];
   held_t staged_held_q[2];
   ax_t staged_ax_q[2];
@@ -168,7 +173,7 @@ module lgn_tbu_order
       access_t access;
       access = access_of(write_q[i], ax_view[i].attr.prot[2], ax_view[i].attr.prot[0]);
       answer_wait[i] = answer && valid_q[i] && (state_q[i] == OS_WAIT) && (slot_q[i] == rsp_slot_i);
-      answer_owner[i] = rsp_owner_valid_i && (rsp_owner_i == TBL_IDX_W'(i));
+      answer_owner[i] = owner_q[i];
       answer_use[i] = answer_wait[i] && (rsp_status_i == TBU_OK) &&
           (answer_owner[i] || (access == rsp_access_i) ||
            access_allowed(rsp_held_i.kind, rsp_perm_i, rsp_dirty_i, rsp_access_i.priv, access));
@@ -200,7 +205,7 @@ module lgn_tbu_order
         candidate[ch][i] = valid_q[i] && (write_q[i] == ch[0]) && eligible[i] &&
             (state_q[i] == OS_READY);
         owner_direct[ch][i] = valid_q[i] && (write_q[i] == ch[0]) && eligible[i] &&
-            answer_use[i] && answer_owner[i];
+            answer_wait[i] && owner_q[i] && (rsp_status_i == TBU_OK);
       end
       owner_any[ch] = |owner_direct[ch];
       candidate_any[ch] = ready_any[ch] || owner_any[ch];
@@ -237,7 +242,7 @@ module lgn_tbu_order
     new_eligible[1] = !(|(same_id[1] & ~issued & ~err_free)) && !(|(valid_q & write_q & ~passed));
   end
 
-  // the ready entry is read by its one-hot grant and the owner by the index from the miss buffer
+  // the ready entry is read by its one-hot grant and the owner by its own flag
   ax_t   ready_ax  [2];
   held_t ready_held[2];
   ax_t   owner_ax;
@@ -252,7 +257,12 @@ module lgn_tbu_order
         end
       end
     end
-    owner_ax = ax_view[rsp_owner_i];
+    owner_ax = '0;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      if (answer_wait[i] && owner_q[i]) begin
+        owner_ax = owner_ax | ax_view[i];
+      end
+    end
   end
 
   always_comb begin
@@ -329,7 +339,7 @@ module lgn_tbu_order
   vec_t lookup_wanted;
   vec_t lookup_next;
   vec_t lookup_grant;
-  logic [TBL_IDX_W-1:0] lookup_next_index;
+  logic [TBL_IDX_W-1:0] unused_lookup_next_index;
   logic lookup_next_any;
   logic lookup_any;
   always_comb begin
@@ -346,7 +356,7 @@ module lgn_tbu_order
       .request_i    (lookup_wanted),
       .advance_i    (1'b1),
       .grant_o      (lookup_next),
-      .grant_index_o(lookup_next_index),
+      .grant_index_o(unused_lookup_next_index),
       .grant_valid_o(lookup_next_any)
   );
 
@@ -374,7 +384,6 @@ module lgn_tbu_order
   end
 
   always_ff @(posedge clk_i) begin
-    lookup_index_o <= lookup_next_index;
     lookup_query_o <= lookup_of(
         lookup_write,
         lookup_ax.addr[VA_W-1:PAGE_W],
@@ -387,17 +396,22 @@ module lgn_tbu_order
   assign lookup_valid_o = lookup_any;
 
   order_state_e new_state[2];
+  order_state_e late_state[2];
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      if (fast_load[ch]) begin
-        new_state[ch] = OS_ISSUED;
-      end else if (new_hit_i[ch]) begin
-        new_state[ch] = OS_READY;
-      end else if (new_match_i[ch] || new_gnt_i[ch]) begin
-        new_state[ch] = OS_WAIT;
+      if (late_hit_i[ch]) begin
+        late_state[ch] = flip ? OS_LOOKUP : OS_READY;
+      end else if (late_match_i[ch] || late_gnt_i[ch]) begin
+        late_state[ch] = OS_WAIT;
       end else begin
-        new_state[ch] = OS_LOOKUP;
+        late_state[ch] = OS_LOOKUP;
       end
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      new_state[ch] = fast_load[ch] ? OS_ISSUED : OS_NEW;
     end
   end
 
@@ -432,6 +446,16 @@ module lgn_tbu_order
         OS_READY: begin
           if (flip) begin
             state_d[i] = OS_LOOKUP;
+          end
+        end
+        // A hit read in the handshake cycle is dropped by a flip of this cycle, as a ready entry
+        // would be, because an invalidation marker of the handshake cycle may not have removed
+        // it before the compare.
+        OS_NEW: begin
+          for (int ch = 0; ch < 2; ch++) begin
+            if (late_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i))) begin
+              state_d[i] = late_state[ch];
+            end
           end
         end
         default: ;
@@ -520,6 +544,7 @@ module lgn_tbu_order
       write_q   <= '0;
       epoch_q   <= '0;
       dropped_q <= '0;
+      owner_q   <= '0;
       for (int i = 0; i < TBL_DEPTH; i++) begin
         state_q[i] <= OS_LOOKUP;
         slot_q[i] <= '0;
@@ -533,7 +558,14 @@ module lgn_tbu_order
         dep_id_q[i] <= dep_id_q[i] & ~free_now;
         dep_write_q[i] <= dep_write_q[i] & ~free_now;
         if (lookup_grant[i] && !lookup_hit_i) begin
-          slot_q[i] <= lookup_match_i ? lookup_match_slot_i : lookup_gnt_slot_i;
+          slot_q[i]  <= lookup_match_i ? lookup_match_slot_i : lookup_gnt_slot_i;
+          owner_q[i] <= !lookup_match_i;
+        end
+        for (int ch = 0; ch < 2; ch++) begin
+          if (late_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i)) && !late_hit_i[ch]) begin
+            slot_q[i]  <= late_match_i[ch] ? late_match_slot_i[ch] : late_gnt_slot_i[ch];
+            owner_q[i] <= !late_match_i[ch];
+          end
         end
         for (int ch = 0; ch < 2; ch++) begin
           if (table_load[ch] && chosen[ch][i]) begin
@@ -552,7 +584,6 @@ module lgn_tbu_order
           epoch_q[new_index_o[ch]] <= current_epoch_q;
           dep_id_q[new_index_o[ch]] <= new_dep_id[ch];
           dep_write_q[new_index_o[ch]] <= (ch == 1) ? new_dep_write : '0;
-          slot_q[new_index_o[ch]] <= new_match_i[ch] ? new_match_slot_i[ch] : new_gnt_slot_i[ch];
         end
       end
     end
@@ -570,7 +601,8 @@ module lgn_tbu_order
       if (lookup_grant[i]) begin
         held_q[i] <= lookup_held_i;
       end
-      if (answer_use[i]) begin
+      // taken on every answer for the entry, because only an entry that uses it becomes ready
+      if (answer_wait[i]) begin
         held_q[i] <= rsp_held_i;
       end
     end
@@ -585,11 +617,14 @@ module lgn_tbu_order
   // micro-TLB compare of the handshake and its address would load the upstream inputs 32 times
   // over. Until then the staged copy is read in its place, and a lookup or an answer of that
   // cycle overrides the staged translation.
+  // late_q: the entry waits in OS_NEW for its registered lookup
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       staged_q <= '0;
+      late_q   <= '0;
     end else begin
       staged_q <= new_fire_i;
+      late_q   <= new_fire_i & ~fast_load;
     end
   end
 

@@ -80,11 +80,12 @@ package lgn_tbu_pkg;
     xlate_t xlate;
   } utlb_entry_t;
 
+  // a miss-buffer entry: a demand miss has an owner in the transaction table, which keeps the
+  // flag itself, a prefetch has none
   typedef struct packed {
-    logic                 owner_valid;
-    logic [TBL_IDX_W-1:0] owner;
-    logic                 prefetch;
-    lookup_t              query;
+    logic    owner_valid;
+    logic    prefetch;
+    lookup_t query;
   } alloc_t;
 
   // page-number bits below the page size

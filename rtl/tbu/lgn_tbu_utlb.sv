@@ -1,7 +1,11 @@
 module lgn_tbu_utlb
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned UTLB_ENTRIES = lgn_pkg::UTLB_ENTRIES,
+    // contexts ({DID, PID}) that the entries may name at once
+    parameter int unsigned CTX_SLOTS    = 4
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -14,6 +18,11 @@ module lgn_tbu_utlb
     // handshake of AR (0) and AW (1) that used its lookup
     input logic [1:0] channel_fire_i,
 
+    // the lookup of each handshake, registered: read one cycle after the handshake
+    output logic    [1:0] late_fire_o,
+    output logic    [1:0] late_hit_o,
+    output lookup_t       late_query_o[2],
+
     // fill from an answer, and the filter of the channel that asked
     input logic              fill_valid_i,
     input utlb_entry_t       fill_i,
@@ -23,31 +32,81 @@ module lgn_tbu_utlb
     input logic   inval_valid_i,
     input inval_t inval_i,
 
-    // a filter moved to a new 4 KiB page, and the page to prefetch
+    // a filter moved to a new 4 KiB page, and the page to prefetch, one cycle after the handshake
     input  logic    [PF_DIST_W-1:0] page_ahead_i,
     output logic    [          1:0] new_page_o,
     output logic    [          1:0] new_page_from_hit_o,
     output lookup_t                 hit_page_query_o   [2],
-    output lookup_t                 fill_page_query_o
+    output lookup_t                 fill_page_query_o,
+
+    // a registered lookup or a staged prefetch trigger is pending
+    output logic busy_o
 );
 
+  localparam int unsigned IDX_W = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1;
+  localparam int unsigned SLOT_IDX_W = (CTX_SLOTS > 1) ? $clog2(CTX_SLOTS) : 1;
+
+  // sizes the logic supports
+  if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_entries_check
+    $error("lgn_tbu_utlb: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES, lgn_pkg::UTLB_ENTRIES);
+  end
+  if ((CTX_SLOTS < 2) || (CTX_SLOTS > UTLB_ENTRIES)) begin : g_slots_check
+    $error("lgn_tbu_utlb: CTX_SLOTS %0d is outside 2 to UTLB_ENTRIES", CTX_SLOTS);
+  end
+
+  typedef struct packed {
+    logic [DID_W-1:0] did;
+    logic [PID_W-1:0] pid;
+  } ctx_tag_t;
+
+  // An entry keeps its page and translation, and names its context by a slot. The did and pid
+  // are kept once per slot, so that a lookup compares them once and each entry one slot bit.
+  typedef struct packed {
+    logic [VPN_W-1:0] vpn;
+    logic             priv_seen;
+    xlate_t           xlate;
+  } line_t;
+
   logic [UTLB_ENTRIES-1:0] valid_q;
-  utlb_entry_t [UTLB_ENTRIES-1:0] entry_q;
-  logic [UTLB_IDX_W-1:0] victim_ptr_q;
+  line_t [UTLB_ENTRIES-1:0] entry_q;
+  logic [UTLB_ENTRIES-1:0][CTX_SLOTS-1:0] slot_q;
+  logic [UTLB_ENTRIES-1:0] bypass_q;
+  logic [IDX_W-1:0] victim_ptr_q;
+  ctx_tag_t [CTX_SLOTS-1:0] ctx_q;
+  logic [SLOT_IDX_W-1:0] ctx_ptr_q;
 
   logic [1:0] filter_valid_q;
   utlb_entry_t [1:0] filter_q;
-  logic [1:0] filter_valid;
-  utlb_entry_t [1:0] filter;
 
-  // Every port against every entry in parallel. The page mask and the bypass flag of each entry
-  // are kept in flops of their own from the fill, so that a size bit does not fan out to every
-  // compare of every port.
+  function automatic ctx_tag_t ctx_of(input logic [DID_W-1:0] did, input logic [PID_W-1:0] pid);
+    ctx_tag_t ctx;
+    ctx.did = did;
+    ctx.pid = pid;
+    return ctx;
+  endfunction
+
+  // Page-number bits below the page size, in three groups of nine, from the size of the entry.
+  function automatic logic [26:0] low_of(input page_size_e size);
+    logic [26:0] low;
+    low[8:0]   = {9{size != PAGE_4K}};
+    low[17:9]  = {9{(size == PAGE_1G) || (size == PAGE_512G)}};
+    low[26:18] = {9{size == PAGE_512G}};
+    return low;
+  endfunction
+
+  // contexts of the lookups against the slots
+  logic [CTX_SLOTS-1:0] ctx_hit[LOOKUP_PORTS];
+  always_comb begin
+    for (int port = 0; port < LOOKUP_PORTS; port++) begin
+      for (int s = 0; s < CTX_SLOTS; s++) begin
+        ctx_hit[port][s] = (ctx_q[s] == ctx_of(query_i[port].tag.did, query_i[port].tag.pid));
+      end
+    end
+  end
+
+  // every port against every entry in parallel
   logic [UTLB_ENTRIES-1:0] port_match[LOOKUP_PORTS];
   logic [1:0] filter_match;
-  logic [UTLB_ENTRIES-1:0][26:0] low_q;
-  logic [UTLB_ENTRIES-1:0] bypass_q;
-
   always_comb begin
     for (int port = 0; port < LOOKUP_PORTS; port++) begin
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
@@ -55,11 +114,11 @@ module lgn_tbu_utlb
         if (bypass_q[e]) begin
           same_page = (query_i[port].tag.vpn[VPN_W-1:PA_W-PAGE_W] == '0);
         end else begin
-          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_q[e])) == entry_q[e].tag.vpn);
+          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(entry_q[e].xlate.size))) ==
+                       entry_q[e].vpn);
         end
-        port_match[port][e] = valid_q[e] && same_page &&
-            (entry_q[e].tag.did == query_i[port].tag.did) &&
-            (entry_q[e].tag.pid == query_i[port].tag.pid) && access_allowed(
+        port_match[port][e] = valid_q[e] && same_page && (|(slot_q[e] & ctx_hit[port])) &&
+            access_allowed(
           entry_q[e].xlate.kind,
           entry_q[e].xlate.perm,
           entry_q[e].xlate.dirty,
@@ -73,18 +132,19 @@ module lgn_tbu_utlb
   // a filter holds one 4 KiB page of one context
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      filter_match[ch] = filter_valid[ch] && (filter[ch].tag == query_i[ch].tag) && access_allowed(
-        filter[ch].xlate.kind,
-        filter[ch].xlate.perm,
-        filter[ch].xlate.dirty,
-        filter[ch].priv_seen,
+      filter_match[ch] = filter_valid_q[ch] && (filter_q[ch].tag == query_i[ch].tag) &&
+          access_allowed(
+        filter_q[ch].xlate.kind,
+        filter_q[ch].xlate.perm,
+        filter_q[ch].xlate.dirty,
+        filter_q[ch].priv_seen,
         query_i[ch].access
       );
     end
   end
 
-  // Page-number parts of a translation, formed from registers ahead of the compare. A bypass
-  // translation keeps no bit of its page number, so the address passes unchanged.
+  // Page-number parts of a translation. A bypass translation keeps no bit of its page number, so
+  // the address passes unchanged.
   typedef struct packed {
     logic [PPN_W-1:0] keep;
     logic [PPN_W-1:0] ppn_kept;
@@ -98,7 +158,7 @@ module lgn_tbu_utlb
     return parts;
   endfunction
 
-  utlb_entry_t port_entry[LOOKUP_PORTS];
+  line_t port_entry[LOOKUP_PORTS];
   page_parts_t hit_parts[2];
   page_parts_t filter_parts[2];
   always_comb begin
@@ -117,18 +177,18 @@ module lgn_tbu_utlb
       entry_parts = '0;
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
         if (port_match[ch][e]) begin
-          entry_parts = entry_parts | parts_of(bypass_q[e], low_q[e], entry_q[e].xlate.ppn);
+          entry_parts = entry_parts |
+              parts_of(bypass_q[e], low_of(entry_q[e].xlate.size), entry_q[e].xlate.ppn);
         end
       end
       hit_parts[ch] = filter_match[ch] ? filter_parts[ch] : entry_parts;
     end
   end
 
-  // parts of the filters, from registers
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      filter_parts[ch] = parts_of(filter[ch].xlate.kind == KIND_BYPASS,
-                                  low_mask(filter[ch].xlate.size), filter[ch].xlate.ppn);
+      filter_parts[ch] = parts_of(filter_q[ch].xlate.kind == KIND_BYPASS,
+                                  low_mask(filter_q[ch].xlate.size), filter_q[ch].xlate.ppn);
     end
   end
 
@@ -151,32 +211,123 @@ module lgn_tbu_utlb
     for (int ch = 0; ch < 2; ch++) begin
       if (filter_match[ch]) begin
         hit_o[ch] = 1'b1;
-        hit_held_o[ch].kind = filter[ch].xlate.kind;
-        hit_held_o[ch].size = filter[ch].xlate.size;
-        hit_held_o[ch].ppn = filter[ch].xlate.ppn;
+        hit_held_o[ch].kind = filter_q[ch].xlate.kind;
+        hit_held_o[ch].size = filter_q[ch].xlate.size;
+        hit_held_o[ch].ppn = filter_q[ch].xlate.ppn;
       end
+    end
+  end
+
+  // Registered lookup of AR and AW: the handshake, its hit, and whether an entry (not the filter)
+  // gave it, with the entry for the filter load one cycle later.
+  logic [1:0] late_fire_q;
+  logic [1:0] late_hit_q;
+  logic [1:0] late_entry_hit_q;
+  logic late_inval_q;
+  lookup_t late_query_q[2];
+  line_t late_entry_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      late_fire_q <= '0;
+      late_hit_q <= '0;
+      late_entry_hit_q <= '0;
+      late_inval_q <= 1'b0;
+    end else begin
+      late_fire_q <= channel_fire_i;
+      late_hit_q <= channel_fire_i & hit_o[1:0];
+      late_entry_hit_q <= channel_fire_i & ~filter_match & {|port_match[1], |port_match[0]};
+      late_inval_q <= inval_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (channel_fire_i[ch]) begin
+        late_query_q[ch] <= query_i[ch];
+        late_entry_q[ch] <= port_entry[ch];
+      end
+    end
+  end
+
+  assign late_fire_o  = late_fire_q;
+  assign late_hit_o   = late_hit_q;
+  assign late_query_o = late_query_q;
+
+  // Context slot of a fill: the slot of its context, else the first slot that no valid entry
+  // names. One slot is kept free: while at most one is, the entries of a used slot, taken in
+  // turn, are dropped, so that a fill never waits for a slot and never drops entries itself.
+  logic [CTX_SLOTS-1:0] slot_used;
+  logic [CTX_SLOTS-1:0] fill_ctx_eq;
+  logic [CTX_SLOTS-1:0] fill_ctx_hit;
+  logic [CTX_SLOTS-1:0] first_free;
+  logic [CTX_SLOTS-1:0] fill_slot;
+  logic [CTX_SLOTS-1:0] flush_slot;
+  logic flush;
+  always_comb begin
+    ctx_tag_t fill_ctx;
+    int unsigned free_count;
+    fill_ctx = ctx_of(fill_i.tag.did, fill_i.tag.pid);
+    free_count = 0;
+    for (int s = 0; s < CTX_SLOTS; s++) begin
+      slot_used[s] = 1'b0;
+      for (int e = 0; e < UTLB_ENTRIES; e++) begin
+        slot_used[s] = slot_used[s] | (valid_q[e] && slot_q[e][s]);
+      end
+      fill_ctx_eq[s] = (ctx_q[s] == fill_ctx);
+      fill_ctx_hit[s] = slot_used[s] && fill_ctx_eq[s];
+      free_count += int'(!slot_used[s]);
+    end
+    first_free = '0;
+    for (int s = CTX_SLOTS - 1; s >= 0; s--) begin
+      if (!slot_used[s]) begin
+        first_free = '0;
+        first_free[s] = 1'b1;
+      end
+    end
+    fill_slot = (|fill_ctx_hit) ? fill_ctx_hit : first_free;
+
+    // the first used slot from the pointer on
+    flush_slot = '0;
+    for (int k = CTX_SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_IDX_W-1:0] slot;
+      slot = SLOT_IDX_W'((int'(ctx_ptr_q) + k) % CTX_SLOTS);
+      if (slot_used[slot]) begin
+        flush_slot = '0;
+        flush_slot[slot] = 1'b1;
+      end
+    end
+    flush = (free_count <= 1);
+  end
+
+  logic [UTLB_ENTRIES-1:0] flush_hit;
+  always_comb begin
+    for (int e = 0; e < UTLB_ENTRIES; e++) begin
+      flush_hit[e] = flush && (|(slot_q[e] & flush_slot));
     end
   end
 
   // victim: first free entry, else the round-robin pointer
-  logic [UTLB_IDX_W-1:0] victim;
+  logic [IDX_W-1:0] victim;
   always_comb begin
     victim = victim_ptr_q;
     for (int e = UTLB_ENTRIES - 1; e >= 0; e--) begin
       if (!valid_q[e]) begin
-        victim = UTLB_IDX_W'(e);
+        victim = IDX_W'(e);
       end
     end
   end
 
-  utlb_entry_t fill_tagged;
+  line_t fill_line;
   always_comb begin
-    fill_tagged = fill_i;
-    fill_tagged.tag.vpn = fill_i.tag.vpn & ~VPN_W'(low_mask(fill_i.xlate.size));
+    fill_line.vpn = fill_i.tag.vpn & ~VPN_W'(low_mask(fill_i.xlate.size));
+    fill_line.priv_seen = fill_i.priv_seen;
+    fill_line.xlate = fill_i.xlate;
   end
 
-  // A fill drops every entry whose pages overlap its own, so that at most one entry matches a
-  // query and the hit is read without a priority choice.
+  // A fill drops every entry of its slot whose pages overlap its own, so that at most one entry
+  // matches a query and the hit is read without a priority choice. A valid entry names a used
+  // slot, so the slot compare is taken without the choice of the fill's slot.
   logic [UTLB_ENTRIES-1:0] overlap;
   always_comb begin
     logic [26:0] fill_low;
@@ -185,24 +336,30 @@ module lgn_tbu_utlb
     fill_bypass = (fill_i.xlate.kind == KIND_BYPASS);
     for (int e = 0; e < UTLB_ENTRIES; e++) begin
       logic [VPN_W-1:0] keep;
-      keep = ~VPN_W'(low_q[e] | fill_low);
-      overlap[e] = (entry_q[e].tag.did == fill_i.tag.did) &&
-          (entry_q[e].tag.pid == fill_i.tag.pid) &&
-          (bypass_q[e] || fill_bypass || ((entry_q[e].tag.vpn & keep) == (fill_i.tag.vpn & keep)));
+      keep = ~VPN_W'(low_of(entry_q[e].xlate.size) | fill_low);
+      overlap[e] = (|(slot_q[e] & fill_ctx_eq)) && (bypass_q[e] || fill_bypass ||
+          ((entry_q[e].vpn & keep) == (fill_line.vpn & keep)));
     end
   end
 
   // An invalidation lands at the end of its marker cycle. A translation taken from a matching
   // entry in that cycle is either bound before the flip, which the SYNC then waits for, or
-  // discarded by the flip.
+  // discarded by the flip. A context invalidation is matched once per slot.
+  logic [CTX_SLOTS-1:0] ctx_inval;
   logic [UTLB_ENTRIES-1:0] inval_hit;
   logic [1:0] filter_inval_hit;
   always_comb begin
+    for (int s = 0; s < CTX_SLOTS; s++) begin
+      ctx_inval[s] = (ctx_q[s].did == inval_i.did) &&
+          (!inval_i.pid_valid || (ctx_q[s].pid == inval_i.pid));
+    end
     for (int e = 0; e < UTLB_ENTRIES; e++) begin
+      logic same_ctx;
+      same_ctx = |(slot_q[e] & ctx_inval);
       inval_hit[e] = inval_valid_i && inval_match(
-        entry_q[e].tag.did,
-        entry_q[e].tag.pid,
-        entry_q[e].tag.vpn[TAG_VPN_W-1:0],
+        same_ctx ? inval_i.did : ~inval_i.did,
+        inval_i.pid,
+        entry_q[e].vpn[TAG_VPN_W-1:0],
         entry_q[e].xlate.kind,
         entry_q[e].xlate.vmid,
         entry_q[e].xlate.asid,
@@ -214,15 +371,15 @@ module lgn_tbu_utlb
     end
     for (int ch = 0; ch < 2; ch++) begin
       filter_inval_hit[ch] = inval_valid_i && inval_match(
-        filter[ch].tag.did,
-        filter[ch].tag.pid,
-        filter[ch].tag.vpn[TAG_VPN_W-1:0],
-        filter[ch].xlate.kind,
-        filter[ch].xlate.vmid,
-        filter[ch].xlate.asid,
-        filter[ch].xlate.is_global,
-        filter[ch].xlate.size,
-        filter[ch].xlate.s1_size,
+        filter_q[ch].tag.did,
+        filter_q[ch].tag.pid,
+        filter_q[ch].tag.vpn[TAG_VPN_W-1:0],
+        filter_q[ch].xlate.kind,
+        filter_q[ch].xlate.vmid,
+        filter_q[ch].xlate.asid,
+        filter_q[ch].xlate.is_global,
+        filter_q[ch].xlate.size,
+        filter_q[ch].xlate.s1_size,
         inval_i
       );
     end
@@ -232,55 +389,43 @@ module lgn_tbu_utlb
     if (!rst_ni) begin
       valid_q <= '0;
       victim_ptr_q <= '0;
+      ctx_ptr_q <= '0;
     end else begin
-      valid_q <= valid_q & ~inval_hit;
+      valid_q <= valid_q & ~inval_hit & ~flush_hit;
       if (fill_valid_i) begin
-        valid_q <= valid_q & ~inval_hit & ~overlap;
+        valid_q <= valid_q & ~inval_hit & ~flush_hit & ~overlap;
         valid_q[victim] <= 1'b1;
-        victim_ptr_q <= victim_ptr_q + 1'b1;
+        victim_ptr_q <= (victim_ptr_q == IDX_W'(UTLB_ENTRIES - 1)) ? '0 : victim_ptr_q + 1'b1;
+      end
+      if (flush) begin
+        ctx_ptr_q <= (ctx_ptr_q == SLOT_IDX_W'(CTX_SLOTS - 1)) ? '0 : ctx_ptr_q + 1'b1;
       end
     end
   end
 
+  // A free slot takes the context of every fill, which is harmless when the fill names another
+  // slot, so that the write does not wait for the compare.
   always_ff @(posedge clk_i) begin
     if (fill_valid_i) begin
-      entry_q[victim]  <= fill_tagged;
-      low_q[victim]    <= low_mask(fill_i.xlate.size);
+      entry_q[victim]  <= fill_line;
+      slot_q[victim]   <= fill_slot;
       bypass_q[victim] <= (fill_i.xlate.kind == KIND_BYPASS);
+      for (int s = 0; s < CTX_SLOTS; s++) begin
+        if (first_free[s]) begin
+          ctx_q[s] <= ctx_of(fill_i.tag.did, fill_i.tag.pid);
+        end
+      end
     end
   end
 
-  // Filter loads: a micro-TLB hit at the handshake, or an answer for this channel. Both sources
-  // are staged every cycle and only the late choice between them is registered, so the filter
-  // read this cycle is the staged entry the choice names, else the settled one.
-  typedef enum logic [1:0] {
-    FILTER_KEEP = 2'd0,
-    FILTER_HIT  = 2'd1,
-    FILTER_FILL = 2'd2
-  } filter_source_e;
-
+  // Filter loads, from the registered lookup: a micro-TLB entry hit one cycle after its
+  // handshake, or an answer for this channel. A hit load is skipped when a marker of the
+  // handshake cycle or of this cycle may have invalidated the entry it read.
   logic [1:0] load_from_hit;
   logic [1:0] load_from_fill;
-  filter_source_e [1:0] source_q;
-  utlb_entry_t [1:0] staged_hit_q;
-  utlb_entry_t staged_fill_q;
-
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      unique case (source_q[ch])
-        FILTER_HIT: filter[ch] = staged_hit_q[ch];
-        FILTER_FILL: filter[ch] = staged_fill_q;
-        default: filter[ch] = filter_q[ch];
-      endcase
-      filter_valid[ch] = (source_q[ch] != FILTER_KEEP) || filter_valid_q[ch];
-    end
-  end
-
-  always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      // skip the load when the hit entry may be going away under this cycle's marker
-      load_from_hit[ch] = channel_fire_i[ch] && !filter_match[ch] && (|port_match[ch]) &&
-          !inval_valid_i;
+      load_from_hit[ch]  = late_entry_hit_q[ch] && !late_inval_q && !inval_valid_i;
       load_from_fill[ch] = fill_valid_i && fill_filter_i[ch];
     end
   end
@@ -288,28 +433,23 @@ module lgn_tbu_utlb
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       filter_valid_q <= '0;
-      source_q <= {FILTER_KEEP, FILTER_KEEP};
     end else begin
       for (int ch = 0; ch < 2; ch++) begin
-        filter_valid_q[ch] <= filter_valid[ch] && !filter_inval_hit[ch];
-        if (load_from_hit[ch]) begin
-          source_q[ch] <= FILTER_HIT;
-        end else if (load_from_fill[ch]) begin
-          source_q[ch] <= FILTER_FILL;
-        end else begin
-          source_q[ch] <= FILTER_KEEP;
-        end
+        filter_valid_q[ch] <= (filter_valid_q[ch] && !filter_inval_hit[ch]) ||
+            load_from_hit[ch] || load_from_fill[ch];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    staged_fill_q <= fill_i;
     for (int ch = 0; ch < 2; ch++) begin
-      filter_q[ch] <= filter[ch];
-      staged_hit_q[ch].tag <= query_i[ch].tag;
-      staged_hit_q[ch].priv_seen <= port_entry[ch].priv_seen;
-      staged_hit_q[ch].xlate <= port_entry[ch].xlate;
+      if (load_from_hit[ch]) begin
+        filter_q[ch].tag <= late_query_q[ch].tag;
+        filter_q[ch].priv_seen <= late_entry_q[ch].priv_seen;
+        filter_q[ch].xlate <= late_entry_q[ch].xlate;
+      end else if (load_from_fill[ch]) begin
+        filter_q[ch] <= fill_i;
+      end
     end
   end
 
@@ -331,27 +471,53 @@ module lgn_tbu_utlb
     return {upper, low[PF_DIST_W-1:0]};
   endfunction
 
-  // Prefetch trigger, with the access of the transaction that entered the page. The page ahead
-  // of each source is formed apart, and only the choice between them is late.
+  // Prefetch trigger, with the access of the transaction that entered the page: a hit from the
+  // registered lookup, or a fill, which is staged for a cycle first because it comes from the
+  // answer at the unit's input. A hit of the same cycle goes ahead of a staged fill.
+  logic [1:0] fill_new_page;
+  logic [1:0] fill_stage_q;
+  lookup_t fill_stage_query_q;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      fill_new_page[ch] = load_from_fill[ch] && !load_from_hit[ch] &&
+          !(filter_valid_q[ch] && (filter_q[ch].tag == fill_i.tag));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_stage_q <= '0;
+    end else begin
+      fill_stage_q <= fill_new_page;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|fill_new_page) begin
+      fill_stage_query_q.tag <= fill_i.tag;
+      fill_stage_query_q.access <= fill_access_i;
+    end
+  end
+
+  assign busy_o = (|late_fire_q) || (|fill_stage_q);
+
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       logic same_as_hit;
-      logic same_as_fill;
-      same_as_hit = filter_valid[ch] && (filter[ch].tag == query_i[ch].tag);
-      same_as_fill = filter_valid[ch] && (filter[ch].tag == fill_i.tag);
+      same_as_hit = filter_valid_q[ch] && (filter_q[ch].tag == late_query_q[ch].tag);
       new_page_from_hit_o[ch] = load_from_hit[ch];
       if (load_from_hit[ch]) begin
         new_page_o[ch] = !same_as_hit;
       end else begin
-        new_page_o[ch] = fill_valid_i && fill_filter_i[ch] && !same_as_fill;
+        new_page_o[ch] = fill_stage_q[ch];
       end
-      hit_page_query_o[ch].tag = query_i[ch].tag;
-      hit_page_query_o[ch].tag.vpn = page_ahead(query_i[ch].tag.vpn, page_ahead_i);
-      hit_page_query_o[ch].access = query_i[ch].access;
+      hit_page_query_o[ch].tag = late_query_q[ch].tag;
+      hit_page_query_o[ch].tag.vpn = page_ahead(late_query_q[ch].tag.vpn, page_ahead_i);
+      hit_page_query_o[ch].access = late_query_q[ch].access;
     end
-    fill_page_query_o.tag = fill_i.tag;
-    fill_page_query_o.tag.vpn = page_ahead(fill_i.tag.vpn, page_ahead_i);
-    fill_page_query_o.access = fill_access_i;
+    fill_page_query_o.tag = fill_stage_query_q.tag;
+    fill_page_query_o.tag.vpn = page_ahead(fill_stage_query_q.tag.vpn, page_ahead_i);
+    fill_page_query_o.access = fill_stage_query_q.access;
   end
 
 endmodule

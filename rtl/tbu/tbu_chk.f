@@ -1,3 +1,4 @@
 rtl/tbu/lgn_tbu_order_reset_chk.sv
 rtl/tbu/lgn_tbu_chk.sv
+rtl/tbu/lgn_tbu_late_chk.sv
 rtl/tbu/lgn_tbu_bind.sv

@@ -1127,11 +1127,12 @@ module lgn_tbu_tb;
     central_fixed = 1'b1;
     ctl.pf_dist   = 0;
 
-    // main-TLB hit: response in the cycle the router would give it
+    // main-TLB hit: the request leaves one cycle after the registered lookup, then the router's
+    // answer and the downstream register
     single(1'b0, DID_S1, 52'h4_0100, t);
-    check_latency("main-TLB hit on AR", 1'b0, t, 6);
+    check_latency("main-TLB hit on AR", 1'b0, t, 7);
     single(1'b1, DID_S1, 52'h4_0201, t);
-    check_latency("main-TLB hit on AW", 1'b1, t, 6);
+    check_latency("main-TLB hit on AW", 1'b1, t, 7);
 
     // micro-TLB and filter hits
     hits_before  = perf_hit_count;
@@ -1152,7 +1153,7 @@ module lgn_tbu_tb;
     request_mark = requests_seen.size();
     single(1'b1, DID_S1, 52'h4_0302, t);
     if (requests_seen.size() != request_mark + 1) fail("write hit a clean read translation");
-    check_latency("write after a clean read", 1'b1, t, 6);
+    check_latency("write after a clean read", 1'b1, t, 7);
 
     // bypass entries cover every page of the device
     single(1'b0, DID_BYPASS, 52'h0_1234, t);
@@ -1412,13 +1413,21 @@ module lgn_tbu_tb;
     if (txns[second].issued) fail("read passed a stalled read of its ID");
     if (pending.size() != 0) fail("answer of the held read still pending before the flip");
     remap(DID_S1, 0, 52'h7_0B03, 0);
-    sync_flip();
     mark = requests_seen.size();
+    sync_flip();
     resume_rate = 100;
     central_fixed = 1'b0;
     wait_drain("held answer across a flip");
     if (!txns[second].issued) fail("held read never issued");
-    if (requests_seen.size() < mark + 2) fail("held read kept its answer across a flip");
+    // the held read asks again for its page after the flip, whatever the resume of the first did
+    begin
+      bit asked;
+      asked = 1'b0;
+      for (int k = mark; k < requests_seen.size(); k++) begin
+        if (requests_seen[k].vpn == 52'h7_0B03) asked = 1'b1;
+      end
+      if (!asked) fail("held read kept its answer across a flip");
+    end
   endtask
 
   task automatic directed_hold();

@@ -1,0 +1,130 @@
+// Rules of the registered lookup: AR and AW are compared at their handshake, and the miss buffer,
+// the table state of a miss, the filters, the prefetch trigger and the events take the registered
+// copy one cycle later.
+module lgn_tbu_late_chk
+  import lgn_pkg::*;
+  import lgn_tbu_pkg::*;
+#(
+    parameter int unsigned TBL_DEPTH    = lgn_pkg::DS_OUTSTANDING,
+    parameter int unsigned UTLB_ENTRIES = lgn_pkg::UTLB_ENTRIES,
+    parameter int unsigned CTX_SLOTS    = 4,
+    parameter int unsigned MB_IDX_W     = lgn_pkg::MB_IDX_W,
+    localparam int unsigned TBL_IDX_W   = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // transaction table
+    input logic [        TBL_DEPTH-1:0]      table_valid,
+    input logic [TBL_DEPTH-1:0][2:0]         table_state,
+    input logic [                  1:0]      late_pending,
+    input logic [        TBL_IDX_W-1:0]      late_index      [2],
+    input logic [                  1:0]      late_hit,
+    input logic                              flip,
+    input logic [                  1:0]      table_load,
+    input logic [        TBL_DEPTH-1:0]      chosen          [2],
+    input logic [                  1:0]      fast_load,
+    input logic [        TBL_DEPTH-1:0]      same_id         [2],
+
+    // registered lookup and miss-buffer allocation
+    input logic [                  1:0]      late_fire,
+    input logic [                  2:0]      alloc_gnt,
+    input logic [                  2:0]      match,
+    input logic [         MB_IDX_W-1:0]      match_slot      [3],
+    input logic                              answer,
+    input logic [         MB_IDX_W-1:0]      rsp_slot,
+
+    // micro-TLB
+    input logic [                  1:0]      filter_load_hit,
+    input logic                              inval_valid,
+    input logic [     UTLB_ENTRIES-1:0]      utlb_valid,
+    input logic [UTLB_ENTRIES-1:0][CTX_SLOTS-1:0] utlb_slot,
+    input logic [     UTLB_ENTRIES-1:0]      port_match      [3],
+    input logic                              fill_valid,
+    input logic [        CTX_SLOTS-1:0]      fill_slot,
+    input logic [        CTX_SLOTS-1:0]      first_free
+);
+
+  default clocking cb @(posedge clk_i);
+  endclocking
+  default disable iff (!rst_ni);
+
+  // states of the table, as lgn_tbu_order encodes them
+  localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_NEW = 3'd6;
+
+  logic [TBL_DEPTH-1:0] table_new;
+  logic [TBL_DEPTH-1:0] table_lookup_state;
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_new[i] = table_valid[i] && (table_state[i] == OS_NEW);
+      table_lookup_state[i] = table_state[i] == OS_LOOKUP;
+    end
+  end
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_channel
+    // a miss waits in OS_NEW exactly one cycle, and its registered lookup names it
+    assert property (late_pending[ch] |-> table_valid[late_index[ch]] &&
+                     table_new[late_index[ch]])
+    else $error("registered lookup of channel %0d names an entry that is not new", ch);
+
+    // a hit read in the handshake cycle is not used across a flip of the next cycle, because an
+    // invalidation marker of the handshake cycle may not have removed it before the compare
+    assert property (late_pending[ch] && late_hit[ch] && flip |=>
+                     table_lookup_state[$past(late_index[ch])])
+    else $error("registered hit of channel %0d used across a flip", ch);
+
+    // an entry whose lookup is not resolved never issues downstream
+    assert property (table_load[ch] |-> ((chosen[ch] & table_new) == '0))
+    else $error("channel %0d issued an entry before its registered lookup", ch);
+
+    // a same-ID transaction of the next cycle does not pass one whose lookup is not resolved
+    assert property (fast_load[ch] |-> ((same_id[ch] & table_new) == '0))
+    else $error("channel %0d passed a same-ID transaction before its registered lookup", ch);
+
+    // AR and AW allocate in the miss buffer only from their registered miss
+    assert property (alloc_gnt[ch] |-> late_fire[ch] && !late_hit[ch])
+    else $error("channel %0d allocated without a registered miss", ch);
+
+    // a filter loads from a hit only when no marker came in the handshake cycle or this one
+    assert property (filter_load_hit[ch] |-> !inval_valid && !$past(inval_valid))
+    else $error("filter %0d loaded from a hit across an invalidation marker", ch);
+  end
+
+  // every new entry is named by a registered lookup
+  for (genvar i = 0; i < TBL_DEPTH; i++) begin : g_entry
+    assert property (table_valid[i] && table_new[i] |->
+                     (late_pending[0] && (late_index[0] == TBL_IDX_W'(i))) ||
+                     (late_pending[1] && (late_index[1] == TBL_IDX_W'(i))))
+    else $error("table entry %0d is new with no registered lookup", i);
+  end
+
+  // a registered lookup never waits on a miss-buffer entry that this cycle's answer frees, as a
+  // fill for the same page may land between the handshake and the registered stage
+  for (genvar port = 0; port < 3; port++) begin : g_match
+    assert property (match[port] && answer |-> (match_slot[port] != rsp_slot))
+    else $error("lookup port %0d matched the entry being answered", port);
+
+    // at most one micro-TLB entry matches a lookup
+    assert property ($onehot0(port_match[port]))
+    else $error("lookup port %0d matched several micro-TLB entries", port);
+  end
+
+  // context slots: a valid entry names one slot, a free slot is always there for a fill
+  for (genvar e = 0; e < UTLB_ENTRIES; e++) begin : g_utlb
+    assert property (utlb_valid[e] |-> $onehot(utlb_slot[e]))
+    else $error("micro-TLB entry %0d names %0d context slots", e, $countones(utlb_slot[e]));
+  end
+
+  assert property (first_free != '0)
+  else $error("no free context slot");
+
+  assert property (fill_valid |-> $onehot(fill_slot))
+  else $error("fill without one context slot");
+
+  // the registered stage is empty out of reset
+  assert property (@(posedge clk_i) disable iff (1'b0) $rose(rst_ni) |->
+                   (late_fire == '0) && (late_pending == '0))
+  else $error("registered lookup not cleared by reset");
+
+endmodule
