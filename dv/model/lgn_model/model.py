@@ -30,6 +30,7 @@ from .formats import (
     bits,
     pte_ppn,
 )
+from .counters import PortCounters
 from .memory import BusError, VersionedMemory
 from .walk import (
     GIB,
@@ -161,6 +162,7 @@ class IommuModel:
         self.fault_or = False
         self.fault_msi_blocked = False
         self.fault_msis = 0
+        self.port_counters = PortCounters()
         self.order = 0
         self.invalidations = []
         self.syncs = []
@@ -215,6 +217,7 @@ class IommuModel:
         if not mapped or strobe != 0xF:
             return True
         if offset >= PERF_FIRST:
+            self.port_counters.clear(offset)
             return False
         reg = Reg(offset)
         spec = REGISTERS[reg]
@@ -266,6 +269,16 @@ class IommuModel:
     def raise_irq(self, bit):
         self.irq_status |= bit
         self.track_fault_msi()
+
+    # per-port counters
+
+    def port_handshake(self, port, write, access):
+        """Count an accepted AR or AW of a port; return whether it counts as a micro-TLB hit."""
+        allowed = not self.translate(access).fault
+        return self.port_counters.handshake(port, write, access, allowed)
+
+    def predicted_counter(self, offset):
+        return self.port_counters.value(offset)
 
     # fault-queue interrupt as MSI
 

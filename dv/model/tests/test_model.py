@@ -608,3 +608,26 @@ def test_fault_bits_send_no_msi_in_wired_mode(setup):
     model.write_register(Reg.FQ_CTRL, 1)
     model.raise_irq(Irq.FAULT)
     assert model.fault_msis == 0 and model.irq_line
+
+
+def test_port_counters_count_every_handshake(setup):
+    model, image, _ = setup
+    table = stage1_device(setup)
+    table.map(PAGE_VA, image.data_page(), flags=READ)
+    read = Access(PAGE_VA + 0x10, did=DID, priv=True)
+    write = Access(PAGE_VA + 0x20, did=DID, priv=True, write=True)
+    unmapped = Access(PAGE_VA + 0x1000, did=DID, priv=True)
+    assert not model.port_handshake(2, False, read)
+    model.port_counters.used(2, False, read)
+    assert model.port_handshake(2, False, read)
+    assert not model.port_handshake(2, True, write)
+    assert not model.port_handshake(2, False, unmapped)
+    assert model.port_handshake(2, False, read)
+    assert model.predicted_counter(0x108) == 5
+    assert model.predicted_counter(0x118) == 2
+    assert model.predicted_counter(0x100) == 0
+    model.write_register(0x108, 0x1234)
+    assert model.predicted_counter(0x108) == 0
+    assert model.predicted_counter(0x118) == 2
+    model.port_counters.add(0x118, 0xFFFF_FFFF)
+    assert model.predicted_counter(0x118) == 1
