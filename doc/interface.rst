@@ -1068,7 +1068,8 @@ that counts several events in one cycle adds each of them.
    * - 0x100 + 4p
      - XLATE_Pp
      - Port p (0 to 3) accepted an upstream AR or AW (one per
-       transaction, faulted ones included).
+       transaction, faulted ones included). An AR and an AW accepted
+       in the same cycle count two, under any traffic.
    * - 0x110 + 4p
      - UTLB_HIT_Pp
      - An upstream AR or AW of port p was translated from the same-page

@@ -889,8 +889,10 @@ module lgn_iommu #(
     assign tbu_stalled[port] = tbu_ctl[port].stalled;
     assign tbu_addr_pending[port] = tbu_ctl[port].addr_pending;
     assign sync_bus.prev_epoch_empty[port] = tbu_ctl[port].prev_epoch_empty;
-    assign perf_bus.xlate[port] = tbu_ctl[port].perf_xlate;
-    assign perf_bus.utlb_hit[port] = tbu_ctl[port].perf_utlb_hit;
+    assign perf_bus.xlate[0][port] = tbu_ctl[port].perf_xlate_count != '0;
+    assign perf_bus.xlate[1][port] = tbu_ctl[port].perf_xlate_count[1];
+    assign perf_bus.utlb_hit[0][port] = tbu_ctl[port].perf_utlb_hit_count != '0;
+    assign perf_bus.utlb_hit[1][port] = tbu_ctl[port].perf_utlb_hit_count[1];
     assign upstream_addr_valid[port] = up_bus[port].ar_valid | up_bus[port].aw_valid;
     assign tbu_req_valid[port] = xreq_bus[port].req_valid;
 

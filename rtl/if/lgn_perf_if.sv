@@ -2,8 +2,9 @@ interface lgn_perf_if ();
 
   import lgn_pkg::*;
 
-  logic [NUM_PORTS-1:0] xlate;
-  logic [NUM_PORTS-1:0] utlb_hit;
+  // per port, up to two events a cycle: [0][p] the first and [1][p] the second
+  logic [1:0][NUM_PORTS-1:0] xlate;
+  logic [1:0][NUM_PORTS-1:0] utlb_hit;
   logic                 tlb_lookup;
   logic                 tlb_hit;
   logic                 tlb_sram_read;

@@ -127,23 +127,27 @@ module lgn_regs
   assign fq_config_open = !fq_enable_q && !fq.busy;
 
   // counters
-  logic [NUM_COUNTERS-1:0] perf_event;
+  logic [NUM_COUNTERS-1:0][1:0] perf_inc;
   logic [NUM_COUNTERS-1:0] perf_clear;
   logic [NUM_COUNTERS-1:0][APB_DATA_W-1:0] perf_count;
   logic perf_hit;
   logic [3:0] perf_index;
 
-  assign perf_event = {
-    perf.gated_idle,
-    perf.fault_record,
-    perf.walk_read,
-    perf.walk_start,
-    perf.tlb_sram_read,
-    perf.tlb_hit,
-    perf.tlb_lookup,
-    perf.utlb_hit,
-    perf.xlate
-  };
+  // the per-port counters add up to two events a cycle, the others one
+  always_comb begin
+    perf_inc = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      perf_inc[p] = 2'(perf.xlate[0][p]) + 2'(perf.xlate[1][p]);
+      perf_inc[NUM_PORTS+p] = 2'(perf.utlb_hit[0][p]) + 2'(perf.utlb_hit[1][p]);
+    end
+    perf_inc[2*NUM_PORTS+0] = 2'(perf.tlb_lookup);
+    perf_inc[2*NUM_PORTS+1] = 2'(perf.tlb_hit);
+    perf_inc[2*NUM_PORTS+2] = 2'(perf.tlb_sram_read);
+    perf_inc[2*NUM_PORTS+3] = 2'(perf.walk_start);
+    perf_inc[2*NUM_PORTS+4] = 2'(perf.walk_read);
+    perf_inc[2*NUM_PORTS+5] = 2'(perf.fault_record);
+    perf_inc[2*NUM_PORTS+6] = 2'(perf.gated_idle);
+  end
 
   assign perf_index = offset[5:2];
   assign perf_hit = (offset[APB_ADDR_W-1:6] == OFF_PERF_BASE[APB_ADDR_W-1:6]) &&
@@ -162,7 +166,7 @@ module lgn_regs
   ) u_counters (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .event_i(perf_event),
+      .inc_i  (perf_inc),
       .clear_i(perf_clear),
       .count_o(perf_count)
   );

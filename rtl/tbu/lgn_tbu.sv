@@ -396,7 +396,7 @@ module lgn_tbu
       .busy_o          (err_busy)
   );
 
-  // status and performance pulses, a second event of a cycle pulsed later
+  // status, and the event pulses for tracing, a second event of a cycle pulsed later
   logic [PERF_OWED_W-1:0] xlate_owed_q;
   logic [PERF_OWED_W-1:0] hit_owed_q;
   logic [PERF_OWED_W-1:0] xlate_owed_d;
@@ -446,6 +446,9 @@ module lgn_tbu
     end
   end
 
+  // the counters take the events of a cycle as a count, straight from the registered lookup
+  assign ctl.perf_xlate_count = 2'(late_fire[0]) + 2'(late_fire[1]);
+  assign ctl.perf_utlb_hit_count = 2'(late_hit[0]) + 2'(late_hit[1]);
   assign ctl.perf_xlate = perf_xlate_q;
   assign ctl.perf_utlb_hit = perf_hit_q;
   assign ctl.addr_pending = addr_pending_q;

@@ -428,14 +428,24 @@ module lgn_tbu_tb;
     end
   end
 
-  // count perf pulses against accepted transactions
+  // count perf pulses and the counters' event counts against accepted transactions
   int perf_xlate_count = 0;
   int perf_hit_count = 0;
   int accepted_count = 0;
+  int xlate_events = 0;
+  int hit_events = 0;
+  int paired_cycles = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       perf_xlate_count += int'(ctl.perf_xlate);
       perf_hit_count += int'(ctl.perf_utlb_hit);
+      xlate_events += int'(ctl.perf_xlate_count);
+      hit_events += int'(ctl.perf_utlb_hit_count);
+      paired_cycles += int'(up.ar_valid && up.ar_ready && up.aw_valid && up.aw_ready);
+      if (ctl.perf_utlb_hit_count > ctl.perf_xlate_count) begin
+        fail($sformatf("%0d hit events with %0d translations", ctl.perf_utlb_hit_count,
+                       ctl.perf_xlate_count));
+      end
       accepted_count += int'(up.ar_valid && up.ar_ready) + int'(up.aw_valid && up.aw_ready);
     end
   end
@@ -1430,6 +1440,57 @@ module lgn_tbu_tb;
     end
   endtask
 
+  // AR and AW accepted together cycle after cycle on a warm page: the counters' event counts are
+  // exact, two a cycle, where single pulses would fall behind
+  task automatic directed_paired_run(input int unsigned count);
+    int t;
+    int sent;
+    int xlate_before;
+    int hits_before;
+    int accepted_before;
+    int paired_before;
+    ctl.pf_dist = 0;
+    dn_ready_rate = 100;
+    up_ready_rate = 100;
+    central_fixed = 1'b1;
+    single(1'b0, DID_S1, 52'h5_0100, t);
+    single(1'b1, DID_S1, 52'h5_0100, t);
+    wait_drain("paired warm-up");
+    xlate_before = xlate_events;
+    hits_before = hit_events;
+    accepted_before = accepted_count;
+    paired_before = paired_cycles;
+    sent = 0;
+    while (sent < int'(count)) begin
+      while ((issue_queue[0].size() < 2) && (issue_queue[1].size() < 2) && (sent < int'(count)) &&
+             (free_tag(1'b0) >= 0) && (free_tag(1'b1) >= 0)) begin
+        void'(new_txn(1'b0, sent % NUM_IDS, DID_S1, 0, 52'h5_0100, 0, 3'b000));
+        void'(new_txn(1'b1, sent % NUM_IDS, DID_S1, 0, 52'h5_0100, 0, 3'b000));
+        sent++;
+      end
+      @(posedge clk);
+    end
+    wait_drain("paired run");
+    if (xlate_events - xlate_before != accepted_count - accepted_before) begin
+      fail($sformatf("paired run: %0d translation events for %0d handshakes",
+                     xlate_events - xlate_before, accepted_count - accepted_before));
+    end
+    if (hit_events - hits_before != 2 * int'(count)) begin
+      fail($sformatf("paired run: %0d hit events for %0d hits", hit_events - hits_before,
+                     2 * count));
+    end
+    if (paired_cycles - paired_before < int'(count) / 2) begin
+      fail($sformatf("paired run: AR and AW together in only %0d cycles",
+                     paired_cycles - paired_before));
+    end
+    $display("paired run: %0d transactions, AR and AW together in %0d cycles, %0d hit events",
+             accepted_count - accepted_before, paired_cycles - paired_before,
+             hit_events - hits_before);
+    $display("paired run: %0d single pulses in all for %0d transactions", perf_xlate_count,
+             accepted_count);
+    central_fixed = 1'b0;
+  endtask
+
   task automatic directed_hold();
     int t;
     ctl.hold = 1'b1;
@@ -1479,6 +1540,10 @@ module lgn_tbu_tb;
       fail($sformatf("perf_xlate %0d pulses for %0d transactions", perf_xlate_count, accepted_count
            ));
     end
+    directed_paired_run(1500);
+    if (xlate_events != accepted_count) begin
+      fail($sformatf("%0d translation events for %0d transactions", xlate_events, accepted_count));
+    end
 
     // random traffic, with backpressure and remaps
     ctl.pf_dist = 1;
@@ -1487,6 +1552,10 @@ module lgn_tbu_tb;
     req_ready_rate = 60;
     random_phase(600, 40, 3);
     wait_drain("random");
+    if (xlate_events != accepted_count) begin
+      fail($sformatf("%0d translation events for %0d transactions after random traffic",
+                     xlate_events, accepted_count));
+    end
 
     // reset in the middle of traffic
     fork
@@ -1510,8 +1579,14 @@ module lgn_tbu_tb;
     dn_ready_rate = 30;
     up_ready_rate = 40;
     central_max   = 8;
+    xlate_events = 0;
+    accepted_count = 0;
     random_phase(400, 50, 2);
     wait_drain("backpressure");
+    if (xlate_events != accepted_count) begin
+      fail($sformatf("%0d translation events for %0d transactions after backpressure",
+                     xlate_events, accepted_count));
+    end
 
     $display("completed %0d transactions, %0d terminated, %0d translation requests", completed,
              term_count, requests_seen.size());
