@@ -17,6 +17,26 @@ module lgn_tbu
 
   localparam int unsigned PERF_OWED_W = 6;
 
+  // derived from the sizes: transaction table entries and their index
+  localparam int unsigned TBL_DEPTH = DS_OUTSTANDING;
+  localparam int unsigned TBL_IDX_W = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1;
+  // contexts ({DID, PID}) that the micro-TLB entries may name at once
+  localparam int unsigned UTLB_CTX_SLOTS = 4;
+
+  // Sizes the logic supports: two micro-TLB entries, one miss-buffer entry kept for demand
+  // misses beside one for a prefetch, one table entry for each channel, and no more than the
+  // package sizes, which the interfaces and the central path are built for.
+  if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_utlb_size_check
+    $error("lgn_tbu: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES, lgn_pkg::UTLB_ENTRIES);
+  end
+  if ((MB_DEPTH < 2) || (MB_DEPTH > lgn_pkg::MB_DEPTH) || (MB_DEPTH > (1 << MB_IDX_W))) begin : g_mb_size_check
+    $error("lgn_tbu: MB_DEPTH %0d is outside 2 to %0d", MB_DEPTH, lgn_pkg::MB_DEPTH);
+  end
+  if ((DS_OUTSTANDING < 2) || (DS_OUTSTANDING > lgn_pkg::DS_OUTSTANDING)) begin : g_ds_size_check
+    $error("lgn_tbu: DS_OUTSTANDING %0d is outside 2 to %0d", DS_OUTSTANDING,
+           lgn_pkg::DS_OUTSTANDING);
+  end
+
   // upstream address handshakes
   ax_t new_ax[2];
   logic [1:0] new_valid;
@@ -171,7 +191,10 @@ module lgn_tbu
   // the owner flag is read inside the miss buffer
   assign unused_rsp_vpn = ^{xreq.rsp.entry.vpn, rsp_entry.owner_valid};
 
-  lgn_tbu_utlb u_utlb (
+  lgn_tbu_utlb #(
+      .UTLB_ENTRIES(UTLB_ENTRIES),
+      .CTX_SLOTS   (UTLB_CTX_SLOTS)
+  ) u_utlb (
       .clk_i,
       .rst_ni,
       .query_i            (query),
@@ -199,7 +222,9 @@ module lgn_tbu
   logic mb_stalled;
   logic mb_busy;
 
-  lgn_tbu_miss_buffer u_miss_buffer (
+  lgn_tbu_miss_buffer #(
+      .MB_DEPTH(MB_DEPTH)
+  ) u_miss_buffer (
       .clk_i,
       .rst_ni,
       .alloc_active_i (alloc_active),
@@ -276,7 +301,10 @@ module lgn_tbu
   logic err_busy;
   logic prev_epoch_empty;
 
-  lgn_tbu_order u_order (
+  lgn_tbu_order #(
+      .DS_OUTSTANDING(DS_OUTSTANDING),
+      .MB_DEPTH      (MB_DEPTH)
+  ) u_order (
       .clk_i,
       .rst_ni,
       .accept_room_o      (accept_room),
@@ -334,7 +362,9 @@ module lgn_tbu
       .busy_o             (order_busy)
   );
 
-  lgn_tbu_downstream u_downstream (
+  lgn_tbu_downstream #(
+      .DS_OUTSTANDING(DS_OUTSTANDING)
+  ) u_downstream (
       .clk_i,
       .rst_ni,
       .dn,

@@ -1,4 +1,6 @@
-bind lgn_tbu lgn_tbu_chk u_chk (
+bind lgn_tbu lgn_tbu_chk #(
+    .DS_OUTSTANDING(DS_OUTSTANDING)
+) u_chk (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .dn_ar_valid   (dn.ar_valid),
@@ -36,9 +38,15 @@ bind lgn_tbu lgn_tbu_chk u_chk (
     .idle          (ctl.idle)
 );
 
-bind lgn_tbu_order lgn_tbu_order_reset_chk u_reset_chk (.*);
+bind lgn_tbu_order lgn_tbu_order_reset_chk #(
+    .TBL_DEPTH(TBL_DEPTH)
+) u_reset_chk (.*);
 
-bind lgn_tbu lgn_tbu_late_chk u_late_chk (
+bind lgn_tbu lgn_tbu_late_chk #(
+    .DS_OUTSTANDING(DS_OUTSTANDING),
+    .UTLB_ENTRIES  (UTLB_ENTRIES),
+    .CTX_SLOTS     (UTLB_CTX_SLOTS)
+) u_late_chk (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .table_valid       (u_order.valid_q),
@@ -52,7 +60,7 @@ bind lgn_tbu lgn_tbu_late_chk u_late_chk (
     .fast_load         (u_order.fast_load),
     .same_id           (u_order.same_id),
     .late_fire         (late_fire),
-    .alloc_gnt         (alloc_gnt),
+    .alloc_gnt         (alloc_gnt[1:0]),
     .match             (match),
     .match_slot        (match_slot),
     .answer            (answer),

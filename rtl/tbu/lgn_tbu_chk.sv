@@ -1,7 +1,11 @@
 module lgn_tbu_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
+    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 

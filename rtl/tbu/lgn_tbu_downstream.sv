@@ -1,7 +1,13 @@
 module lgn_tbu_downstream
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    // derived: transaction table entries, their index, a count of them
+    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
+    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 

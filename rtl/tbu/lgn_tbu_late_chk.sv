@@ -5,11 +5,11 @@ module lgn_tbu_late_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
 #(
-    parameter int unsigned TBL_DEPTH    = lgn_pkg::DS_OUTSTANDING,
-    parameter int unsigned UTLB_ENTRIES = lgn_pkg::UTLB_ENTRIES,
-    parameter int unsigned CTX_SLOTS    = 4,
-    parameter int unsigned MB_IDX_W     = lgn_pkg::MB_IDX_W,
-    localparam int unsigned TBL_IDX_W   = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter int unsigned CTX_SLOTS      = 4,
+    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,7 +28,7 @@ module lgn_tbu_late_chk
 
     // registered lookup and miss-buffer allocation
     input logic [                  1:0]      late_fire,
-    input logic [                  2:0]      alloc_gnt,
+    input logic [                  1:0]      alloc_gnt,
     input logic [                  2:0]      match,
     input logic [         MB_IDX_W-1:0]      match_slot      [3],
     input logic                              answer,
@@ -70,8 +70,14 @@ module lgn_tbu_late_chk
 
     // a hit read in the handshake cycle is not used across a flip of the next cycle, because an
     // invalidation marker of the handshake cycle may not have removed it before the compare
-    assert property (late_pending[ch] && late_hit[ch] && flip |=>
-                     table_lookup_state[$past(late_index[ch])])
+    logic dropped_q;
+    logic [TBL_IDX_W-1:0] dropped_index_q;
+    always_ff @(posedge clk_i) begin
+      dropped_q <= late_pending[ch] && late_hit[ch] && flip;
+      dropped_index_q <= late_index[ch];
+    end
+
+    assert property (dropped_q |-> table_lookup_state[dropped_index_q])
     else $error("registered hit of channel %0d used across a flip", ch);
 
     // an entry whose lookup is not resolved never issues downstream

@@ -1,7 +1,11 @@
 module lgn_tbu_miss_buffer
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned MB_DEPTH = lgn_pkg::MB_DEPTH,
+    // derived: the index of an entry; slot numbers outside keep the width of the interface
+    localparam int unsigned SLOT_W  = (MB_DEPTH > 1) ? $clog2(MB_DEPTH) : 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -53,13 +57,18 @@ module lgn_tbu_miss_buffer
 
   logic answer;
   logic resume;
+  logic [SLOT_W-1:0] rsp_slot;
+  // a slot number names one of this unit's entries, so its upper bits are zero
+  logic unused_rsp_slot;
+  assign rsp_slot = SLOT_W'(rsp_slot_i);
+  assign unused_rsp_slot = ^rsp_slot_i;
   assign answer = rsp_valid_i && (rsp_kind_i == TRSP_XLATE);
-  assign resume = rsp_valid_i && (rsp_kind_i == TRSP_RESUME) && (state_q[rsp_slot_i] == MB_STALLED);
+  assign resume = rsp_valid_i && (rsp_kind_i == TRSP_RESUME) && (state_q[rsp_slot] == MB_STALLED);
 
   // candidates: the lowest free slots, one-hot, from the registered states
   logic [MB_DEPTH-1:0] free;
   logic [MB_DEPTH-1:0] candidate[LOOKUP_PORTS];
-  logic [MB_IDX_W-1:0] candidate_index[LOOKUP_PORTS];
+  logic [SLOT_W-1:0] candidate_index[LOOKUP_PORTS];
   logic [LOOKUP_PORTS-1:0] candidate_valid;
   always_comb begin
     for (int s = 0; s < MB_DEPTH; s++) begin
@@ -85,7 +94,7 @@ module lgn_tbu_miss_buffer
       candidate_index[k] = '0;
       for (int s = 0; s < MB_DEPTH; s++) begin
         if (candidate[k][s]) begin
-          candidate_index[k] = candidate_index[k] | MB_IDX_W'(s);
+          candidate_index[k] = candidate_index[k] | SLOT_W'(s);
         end
       end
       remaining = remaining & ~candidate[k];
@@ -104,7 +113,7 @@ module lgn_tbu_miss_buffer
     candidate_taken = '0;
     for (int port = 0; port < LOOKUP_PORTS; port++) begin
       alloc_gnt_o[port]  = alloc_req_i[port] && candidate_valid[position[port]];
-      alloc_slot_o[port] = candidate_index[position[port]];
+      alloc_slot_o[port] = MB_IDX_W'(candidate_index[position[port]]);
       if (alloc_gnt_o[port]) begin
         candidate_taken[position[port]] = 1'b1;
       end
@@ -135,7 +144,7 @@ module lgn_tbu_miss_buffer
       match_slot_o[port] = '0;
       for (int s = MB_DEPTH - 1; s >= 0; s--) begin
         if (((state_q[s] == MB_QUEUED) || (state_q[s] == MB_SENT)) &&
-            !(answer && (rsp_slot_i == MB_IDX_W'(s))) &&
+            !(answer && (rsp_slot == SLOT_W'(s))) &&
             (entry_q[s].query.tag == match_tag_i[port])) begin
           match_hit_o[port]  = 1'b1;
           match_slot_o[port] = MB_IDX_W'(s);
@@ -147,7 +156,7 @@ module lgn_tbu_miss_buffer
   // request register: queued entries first, then a new miss of this cycle
   logic [MB_DEPTH-1:0] queued;
   logic [MB_DEPTH-1:0] unused_queued_grant;
-  logic [MB_IDX_W-1:0] queued_index;
+  logic [SLOT_W-1:0] queued_index;
   logic queued_any;
   logic req_load;
   logic alloc_any;
@@ -189,11 +198,11 @@ module lgn_tbu_miss_buffer
 
   // The queued request goes first, else the first taken candidate. The lookups of AR and AW
   // come from registers, so the choice is made here.
-  function automatic tbu_req_t request_of(input logic prefetch, input logic [MB_IDX_W-1:0] slot,
+  function automatic tbu_req_t request_of(input logic prefetch, input logic [SLOT_W-1:0] slot,
                                           input lookup_t source);
     tbu_req_t request;
     request.prefetch = prefetch;
-    request.slot = slot;
+    request.slot = MB_IDX_W'(slot);
     request.did = source.tag.did;
     request.pid = source.tag.pid;
     request.vpn = source.tag.vpn;
@@ -243,11 +252,11 @@ module lgn_tbu_miss_buffer
       state_kept[queued_index] = MB_SENT;
     end
     if (answer) begin
-      state_kept[rsp_slot_i] = ((rsp_status_i == TBU_STALL) && entry_q[rsp_slot_i].owner_valid) ?
+      state_kept[rsp_slot] = ((rsp_status_i == TBU_STALL) && entry_q[rsp_slot].owner_valid) ?
           MB_STALLED : MB_FREE;
     end
     if (resume) begin
-      state_kept[rsp_slot_i] = rsp_retry_i ? MB_QUEUED : MB_FREE;
+      state_kept[rsp_slot] = rsp_retry_i ? MB_QUEUED : MB_FREE;
     end
   end
 
@@ -285,8 +294,8 @@ module lgn_tbu_miss_buffer
     end
   end
 
-  assign rsp_entry_o   = entry_q[rsp_slot_i];
-  assign resume_term_o = resume && !rsp_retry_i && entry_q[rsp_slot_i].owner_valid;
+  assign rsp_entry_o   = entry_q[rsp_slot];
+  assign resume_term_o = resume && !rsp_retry_i && entry_q[rsp_slot].owner_valid;
 
   // new entries are never stalled, so the flag is taken before the allocations
   logic stalled_q;

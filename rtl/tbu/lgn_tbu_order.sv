@@ -1,7 +1,15 @@
 module lgn_tbu_order
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
-(
+#(
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    // derived: transaction table entries, their index, an epoch count, a miss-buffer index
+    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
+    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1),
+    localparam int unsigned SLOT_W        = (MB_DEPTH > 1) ? $clog2(MB_DEPTH) : 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -97,7 +105,12 @@ module lgn_tbu_order
   vec_t [TBL_DEPTH-1:0] dep_write_q;
   order_state_e [TBL_DEPTH-1:0] state_q;
   order_state_e [TBL_DEPTH-1:0] state_d;
-  logic [TBL_DEPTH-1:0][MB_IDX_W-1:0] slot_q;
+  logic [TBL_DEPTH-1:0][SLOT_W-1:0] slot_q;
+  logic [SLOT_W-1:0] rsp_slot;
+  // a slot number names one of the miss buffer's entries, so its upper bits are zero
+  logic unused_rsp_slot;
+  assign rsp_slot = SLOT_W'(rsp_slot_i);
+  assign unused_rsp_slot = ^rsp_slot_i;
   held_t [TBL_DEPTH-1:0] held_q;
   held_t [TBL_DEPTH-1:0] held_view;
   logic [1:0] staged_q;
@@ -172,7 +185,7 @@ module lgn_tbu_order
     for (int i = 0; i < TBL_DEPTH; i++) begin
       access_t access;
       access = access_of(write_q[i], ax_view[i].attr.prot[2], ax_view[i].attr.prot[0]);
-      answer_wait[i] = answer && valid_q[i] && (state_q[i] == OS_WAIT) && (slot_q[i] == rsp_slot_i);
+      answer_wait[i] = answer && valid_q[i] && (state_q[i] == OS_WAIT) && (slot_q[i] == rsp_slot);
       answer_owner[i] = owner_q[i];
       answer_use[i] = answer_wait[i] && (rsp_status_i == TBU_OK) &&
           (answer_owner[i] || (access == rsp_access_i) ||
@@ -439,7 +452,7 @@ module lgn_tbu_order
               state_d[i] = OS_LOOKUP;
             end
           end
-          if (resume_term_i && answer_owner[i] && (slot_q[i] == rsp_slot_i)) begin
+          if (resume_term_i && answer_owner[i] && (slot_q[i] == rsp_slot)) begin
             state_d[i] = OS_TERM;
           end
         end
@@ -558,12 +571,12 @@ module lgn_tbu_order
         dep_id_q[i] <= dep_id_q[i] & ~free_now;
         dep_write_q[i] <= dep_write_q[i] & ~free_now;
         if (lookup_grant[i] && !lookup_hit_i) begin
-          slot_q[i]  <= lookup_match_i ? lookup_match_slot_i : lookup_gnt_slot_i;
+          slot_q[i]  <= SLOT_W'(lookup_match_i ? lookup_match_slot_i : lookup_gnt_slot_i);
           owner_q[i] <= !lookup_match_i;
         end
         for (int ch = 0; ch < 2; ch++) begin
           if (late_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i)) && !late_hit_i[ch]) begin
-            slot_q[i]  <= late_match_i[ch] ? late_match_slot_i[ch] : late_gnt_slot_i[ch];
+            slot_q[i]  <= SLOT_W'(late_match_i[ch] ? late_match_slot_i[ch] : late_gnt_slot_i[ch]);
             owner_q[i] <= !late_match_i[ch];
           end
         end

@@ -1,6 +1,6 @@
-module lgn_tbu_order_reset_chk
-  import lgn_tbu_pkg::*;
-(
+module lgn_tbu_order_reset_chk #(
+    parameter int unsigned TBL_DEPTH = lgn_pkg::DS_OUTSTANDING
+) (
     input logic                                clk_i,
     input logic                                rst_ni,
     input logic [TBL_DEPTH-1:0]                valid_q,

@@ -2,10 +2,8 @@ package lgn_tbu_pkg;
 
   import lgn_pkg::*;
 
-  localparam int unsigned TBL_DEPTH = DS_OUTSTANDING;
-  localparam int unsigned TBL_IDX_W = $clog2(TBL_DEPTH);
-  localparam int unsigned TBL_COUNT_W = $clog2(TBL_DEPTH + 1);
-  localparam int unsigned UTLB_IDX_W = $clog2(UTLB_ENTRIES);
+  // The unit sizes are parameters of lgn_tbu and its submodules; the widths that follow from
+  // them are formed inside the modules.
   localparam int unsigned ATOP_W = 6;
   localparam int unsigned LOOKUP_PORTS = 3;
 

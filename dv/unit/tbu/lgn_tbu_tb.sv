@@ -1,4 +1,9 @@
-module lgn_tbu_tb;
+module lgn_tbu_tb #(
+    // unit sizes, the package values unless the run gives others (-G)
+    parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING
+);
 
   import lgn_pkg::*;
 
@@ -31,7 +36,11 @@ module lgn_tbu_tb;
   lgn_xreq_if xreq ();
   lgn_tbu_ctl_if ctl ();
 
-  lgn_tbu dut (
+  lgn_tbu #(
+      .UTLB_ENTRIES  (UTLB_ENTRIES),
+      .MB_DEPTH      (MB_DEPTH),
+      .DS_OUTSTANDING(DS_OUTSTANDING)
+  ) dut (
       .clk_i (clk),
       .rst_ni(rst_n),
       .up    (up),
@@ -1479,7 +1488,8 @@ module lgn_tbu_tb;
       fail($sformatf("paired run: %0d hit events for %0d hits", hit_events - hits_before,
                      2 * count));
     end
-    if (paired_cycles - paired_before < int'(count) / 2) begin
+    // the table size limits how often both channels find room in one cycle
+    if (paired_cycles - paired_before < int'(count * DS_OUTSTANDING / 128)) begin
       fail($sformatf("paired run: AR and AW together in only %0d cycles",
                      paired_cycles - paired_before));
     end
