@@ -19,6 +19,20 @@ module lgn_ptw
     output logic                   busy_o
 );
 
+  localparam int unsigned SLOT_W = $clog2(WALK_SLOTS);
+
+  // sizes, never above the package values that fix the shared formats
+  if (WALK_SLOTS < 2 || WALK_SLOTS > lgn_pkg::WALK_SLOTS) begin : g_slots_range
+    $error("lgn_ptw: WALK_SLOTS %0d is outside 2 to %0d", WALK_SLOTS, lgn_pkg::WALK_SLOTS);
+  end
+  if (WALK_QUEUE_DEPTH < 2 || WALK_QUEUE_DEPTH > lgn_pkg::WALK_QUEUE_DEPTH) begin : g_queue_range
+    $error(
+        "lgn_ptw: WALK_QUEUE_DEPTH %0d is outside 2 to %0d",
+        WALK_QUEUE_DEPTH,
+        lgn_pkg::WALK_QUEUE_DEPTH
+    );
+  end
+
   logic inval;
   assign inval = inval_in.valid;
 
@@ -29,7 +43,9 @@ module lgn_ptw
   logic queue_stale;
   logic queue_busy;
 
-  lgn_ptw_queue u_queue (
+  lgn_ptw_queue #(
+      .WALK_QUEUE_DEPTH(WALK_QUEUE_DEPTH)
+  ) u_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (walk_in.valid),
@@ -125,7 +141,7 @@ module lgn_ptw
   // walk-cache lookups, one a cycle
   logic [WALK_SLOTS-1:0] lookup_request;
   logic [WALK_SLOTS-1:0] lookup_grant;
-  logic [WALK_SLOT_W-1:0] lookup_index;
+  logic [SLOT_W-1:0] lookup_index;
   logic lookup_any;
 
   always_comb begin
@@ -161,7 +177,7 @@ module lgn_ptw
 
   always_ff @(posedge clk_i) begin
     if (lookup_any) begin
-      wc.lookup_slot <= lookup_index;
+      wc.lookup_slot <= WALK_SLOT_W'(lookup_index);
       wc.lookup_stage2 <= lookup_stage2;
       wc.lookup_nested <= slot_q[lookup_index].key.mode == MODE_NESTED;
       wc.lookup_format <= lookup_stage2 ? slot_q[lookup_index].key.s2_fmt :
@@ -178,7 +194,7 @@ module lgn_ptw
   walk_slot_t looked_up;
 
   assign looked_up = apply_lookup(
-      slot_q[wc.result_slot],
+      slot_q[wc.result_slot[SLOT_W-1:0]],
       wc.result_hit,
       wc.result_level,
       wc.result_ppn,
@@ -191,7 +207,7 @@ module lgn_ptw
   // table reads, one request a cycle
   logic [WALK_SLOTS-1:0] read_request;
   logic [WALK_SLOTS-1:0] read_grant;
-  logic [WALK_SLOT_W-1:0] read_index;
+  logic [SLOT_W-1:0] read_index;
   logic read_any;
   logic read_load;
   logic read_valid;
@@ -229,7 +245,7 @@ module lgn_ptw
   always_ff @(posedge clk_i) begin
     if (read_load) begin
       mem_rd.req_addr <= slot_q[read_index].pte_addr;
-      mem_rd.req_tag  <= read_index;
+      mem_rd.req_tag  <= MEM_TAG_W'(read_index);
     end
   end
 
@@ -238,7 +254,8 @@ module lgn_ptw
 
   // PTE stage, one read response a cycle
   logic pte_valid;
-  logic [WALK_SLOT_W-1:0] pte_slot;
+  logic [MEM_TAG_W-1:0] pte_slot;
+  logic [SLOT_W-1:0] pte_index;
   pte_t pte_data;
   logic pte_err;
 
@@ -258,6 +275,8 @@ module lgn_ptw
     end
   end
 
+  assign pte_index = pte_slot[SLOT_W-1:0];
+
   walk_slot_t stepped;
   logic step_fill;
   logic step_fill_stage2;
@@ -269,7 +288,7 @@ module lgn_ptw
   logic step_fill_write;
 
   lgn_ptw_step u_step (
-      .slot_i           (slot_q[pte_slot]),
+      .slot_i           (slot_q[pte_index]),
       .pte_i            (pte_data),
       .err_i            (pte_err),
       .slot_o           (stepped),
@@ -287,7 +306,7 @@ module lgn_ptw
   logic wc_fill_load;
   logic wc_fill_valid;
 
-  assign wc_fill_load = pte_valid && step_fill && !slot_q[pte_slot].stale && !inval;
+  assign wc_fill_load = pte_valid && step_fill && !slot_q[pte_index].stale && !inval;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -301,11 +320,11 @@ module lgn_ptw
     if (wc_fill_load) begin
       wc.fill_stage2 <= step_fill_stage2;
       wc.fill_table_page <= step_fill_table_page;
-      wc.fill_nested <= slot_q[pte_slot].key.mode == MODE_NESTED;
-      wc.fill_format <= step_fill_stage2 ? slot_q[pte_slot].key.s2_fmt :
-          slot_q[pte_slot].key.s1_fmt;
-      wc.fill_vmid <= slot_q[pte_slot].key.vmid;
-      wc.fill_asid <= slot_q[pte_slot].key.asid;
+      wc.fill_nested <= slot_q[pte_index].key.mode == MODE_NESTED;
+      wc.fill_format <= step_fill_stage2 ? slot_q[pte_index].key.s2_fmt :
+          slot_q[pte_index].key.s1_fmt;
+      wc.fill_vmid <= slot_q[pte_index].key.vmid;
+      wc.fill_asid <= slot_q[pte_index].key.asid;
       wc.fill_global <= step_fill_global;
       wc.fill_level <= step_fill_level;
       wc.fill_page <= step_fill_page;
@@ -319,7 +338,7 @@ module lgn_ptw
   // accessed/dirty updates
   logic [WALK_SLOTS-1:0] update_request;
   logic [WALK_SLOTS-1:0] update_grant;
-  logic [WALK_SLOT_W-1:0] update_index;
+  logic [SLOT_W-1:0] update_index;
   logic update_any;
   logic update_load;
   logic update_valid;
@@ -357,7 +376,7 @@ module lgn_ptw
   always_ff @(posedge clk_i) begin
     if (update_load) begin
       mem_wr.req_addr <= slot_q[update_index].update_addr;
-      mem_wr.req_tag <= update_index;
+      mem_wr.req_tag <= MEM_TAG_W'(update_index);
       mem_wr.req_data <= {
         {(MEM_WR_BEATS - 2) {{MEM_DATA_W{1'b0}}}},
         set_accessed(slot_q[update_index].update_compare, slot_q[update_index].update_dirty),
@@ -374,7 +393,7 @@ module lgn_ptw
   assign mem_wr.req_strb   = {{(MEM_WR_BEATS - 2) {{MEM_STRB_W{1'b0}}}}, {2{{MEM_STRB_W{1'b1}}}}};
 
   logic updated_valid;
-  logic [WALK_SLOT_W-1:0] updated_slot;
+  logic [MEM_TAG_W-1:0] updated_slot;
   logic updated_err;
   logic [MEM_DATA_W-1:0] updated_original;
   walk_slot_t updated;
@@ -395,12 +414,12 @@ module lgn_ptw
     end
   end
 
-  assign updated = apply_update(slot_q[updated_slot], updated_err, updated_original);
+  assign updated = apply_update(slot_q[updated_slot[SLOT_W-1:0]], updated_err, updated_original);
 
   // answers and main-TLB fills
   logic [WALK_SLOTS-1:0] respond_request;
   logic [WALK_SLOTS-1:0] respond_grant;
-  logic [WALK_SLOT_W-1:0] respond_slot;
+  logic [SLOT_W-1:0] respond_slot;
   logic respond_load;
   logic respond_last;
   logic respond_stale;
@@ -449,7 +468,9 @@ module lgn_ptw
   assign respond_last = WAITER_COUNT_W'(respond_index[respond_slot]) + 1'b1 ==
       waiter_count[respond_slot];
 
-  lgn_ptw_respond u_respond (
+  lgn_ptw_respond #(
+      .WALK_SLOTS(WALK_SLOTS)
+  ) u_respond (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .inval_i  (inval),
@@ -485,10 +506,10 @@ module lgn_ptw
       if (wc.result_valid && wc.result_slot == WALK_SLOT_W'(i)) begin
         slot_d[i] = looked_up;
       end
-      if (pte_valid && pte_slot == WALK_SLOT_W'(i)) begin
+      if (pte_valid && pte_slot == MEM_TAG_W'(i)) begin
         slot_d[i] = stepped;
       end
-      if (updated_valid && updated_slot == WALK_SLOT_W'(i)) begin
+      if (updated_valid && updated_slot == MEM_TAG_W'(i)) begin
         slot_d[i] = updated;
       end
       if (respond_load && respond_grant[i] && respond_last) begin

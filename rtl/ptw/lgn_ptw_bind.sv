@@ -1,4 +1,6 @@
-bind lgn_ptw lgn_ptw_chk u_ptw_chk (
+bind lgn_ptw lgn_ptw_chk #(
+    .WALK_SLOTS(WALK_SLOTS)
+) u_ptw_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .inval       (inval),
@@ -32,7 +34,9 @@ bind lgn_ptw lgn_ptw_chk u_ptw_chk (
     .walk_mode   (walk_in.data.ctx.mode)
 );
 
-bind lgn_ptw_queue lgn_ptw_queue_chk u_queue_chk (
+bind lgn_ptw_queue lgn_ptw_queue_chk #(
+    .WALK_QUEUE_DEPTH(WALK_QUEUE_DEPTH)
+) u_queue_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .write      (write),

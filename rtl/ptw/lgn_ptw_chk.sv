@@ -1,7 +1,10 @@
 module lgn_ptw_chk
   import lgn_pkg::*;
   import lgn_ptw_pkg::*;
-(
+#(
+    parameter int unsigned WALK_SLOTS = lgn_pkg::WALK_SLOTS,
+    parameter int unsigned SLOT_W     = $clog2(WALK_SLOTS)
+) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             inval,
@@ -83,16 +86,21 @@ module lgn_ptw_chk
   ));
 
   // every answer finds its slot waiting for it
+  a_rd_tag_range :
+  assert property (rd_valid |-> 32'(rd_tag) < WALK_SLOTS);
+  a_wr_tag_range :
+  assert property (wr_valid |-> 32'(wr_tag) < WALK_SLOTS);
   a_rd_rsp_slot :
-  assert property (rd_rsp_valid |->
-      slot_state[rd_rsp_tag] inside {WS_S1_READ_WAIT, WS_S2_READ_WAIT});
+  assert property (rd_rsp_valid |-> 32'(rd_rsp_tag) < WALK_SLOTS &&
+      slot_state[rd_rsp_tag[SLOT_W-1:0]] inside {WS_S1_READ_WAIT, WS_S2_READ_WAIT});
   a_wr_rsp_slot :
-  assert property (wr_rsp_valid |-> slot_state[wr_rsp_tag] == WS_UPDATE_WAIT);
+  assert property (wr_rsp_valid |-> 32'(wr_rsp_tag) < WALK_SLOTS &&
+      slot_state[wr_rsp_tag[SLOT_W-1:0]] == WS_UPDATE_WAIT);
   a_lookup_answered :
   assert property (lookup_valid |=> result_valid);
   a_result_slot :
-  assert property (result_valid |->
-      slot_state[result_slot] inside {WS_S1_LOOKUP_WAIT, WS_S2_LOOKUP_WAIT});
+  assert property (result_valid |-> 32'(result_slot) < WALK_SLOTS &&
+      slot_state[result_slot[SLOT_W-1:0]] inside {WS_S1_LOOKUP_WAIT, WS_S2_LOOKUP_WAIT});
 
   // only translating contexts reach the walker
   a_walk_mode :

@@ -9,8 +9,6 @@ package lgn_ptw_pkg;
   localparam int unsigned WAITERS = 4;
   localparam int unsigned WAITER_W = 2;
   localparam int unsigned WAITER_COUNT_W = 3;
-  localparam int unsigned QUEUE_PTR_W = $clog2(WALK_QUEUE_DEPTH);
-  localparam int unsigned QUEUE_COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
 
   localparam logic [LEVEL_W-1:0] SV39_TOP = 2'd2;
   localparam logic [LEVEL_W-1:0] SV48_TOP = 2'd3;

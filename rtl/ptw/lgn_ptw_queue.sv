@@ -1,7 +1,8 @@
 module lgn_ptw_queue
   import lgn_pkg::*;
-  import lgn_ptw_pkg::*;
-(
+#(
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::WALK_QUEUE_DEPTH
+) (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  logic      push_i,
@@ -14,18 +15,13 @@ module lgn_ptw_queue
     output logic      busy_o
 );
 
-  // the RAM keeps the payload and the stale flags stay in flops, because an
-  // invalidation must mark every held request in one cycle
-  localparam int unsigned PAYLOAD_W = $bits(walk_req_t);
-  localparam int unsigned LANE_W = 128;
-  localparam int unsigned LANES = (PAYLOAD_W + LANE_W - 1) / LANE_W;
-  localparam int unsigned RAM_DEPTH = 256;
-  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned PTR_W = $clog2(WALK_QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(WALK_QUEUE_DEPTH + 1);
 
-  logic [QUEUE_PTR_W-1:0] write_ptr;
-  logic [QUEUE_PTR_W-1:0] read_ptr;
-  logic [QUEUE_COUNT_W-1:0] count;
-  logic [QUEUE_COUNT_W-1:0] stale_count;
+  logic [PTR_W-1:0] write_ptr;
+  logic [PTR_W-1:0] read_ptr;
+  logic [COUNT_W-1:0] count;
+  logic [COUNT_W-1:0] stale_count;
   logic [WALK_QUEUE_DEPTH-1:0] stale_flags;
 
   logic head_valid;
@@ -47,40 +43,65 @@ module lgn_ptw_queue
   assign read = !write && count != '0 && !read_pending && head_free;
   assign push_stale = push_data_i.stale || inval_i;
 
-  logic [LANES*LANE_W-1:0] ram_wdata;
-  logic [LANES*LANE_W-1:0] ram_rdata;
-  logic [RAM_ADDR_W-1:0] ram_addr;
+  // the payload sits in RAM macros and the stale flags in flops, because an
+  // invalidation must mark every held request in one cycle
+  localparam int unsigned PAYLOAD_W = $bits(walk_req_t);
+  localparam int unsigned FLOP_BITS_MAX = 1024;
+
   walk_req_t read_data;
 
-  assign ram_wdata = (LANES * LANE_W)'(push_data_i);
-  assign ram_addr  = write ? RAM_ADDR_W'(write_ptr) : RAM_ADDR_W'(read_ptr);
+  if (WALK_QUEUE_DEPTH * PAYLOAD_W > FLOP_BITS_MAX) begin : g_ram
+    localparam int unsigned LANE_W = 128;
+    localparam int unsigned LANES = (PAYLOAD_W + LANE_W - 1) / LANE_W;
+    localparam int unsigned RAM_DEPTH = 256;
+    localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    lgn_sram_sp #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(LANE_W)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .ce_i   (write || read),
-        .we_i   (write),
-        .addr_i (ram_addr),
-        .wdata_i(ram_wdata[lane*LANE_W+:LANE_W]),
-        .rdata_o(ram_rdata[lane*LANE_W+:LANE_W])
-    );
+    logic [LANES*LANE_W-1:0] ram_wdata;
+    logic [LANES*LANE_W-1:0] ram_rdata;
+    logic [  RAM_ADDR_W-1:0] ram_addr;
+
+    assign ram_wdata = (LANES * LANE_W)'(push_data_i);
+    assign ram_addr  = write ? RAM_ADDR_W'(write_ptr) : RAM_ADDR_W'(read_ptr);
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      lgn_sram_sp #(
+          .DEPTH(RAM_DEPTH),
+          .WIDTH(LANE_W)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .ce_i   (write || read),
+          .we_i   (write),
+          .addr_i (ram_addr),
+          .wdata_i(ram_wdata[lane*LANE_W+:LANE_W]),
+          .rdata_o(ram_rdata[lane*LANE_W+:LANE_W])
+      );
+    end
+
+    assign read_data = ram_rdata[PAYLOAD_W-1:0];
+
+    logic unused_lane_bits;
+    assign unused_lane_bits = ^ram_rdata[LANES*LANE_W-1:PAYLOAD_W];
+  end else begin : g_flops
+    // a queue this small (as in the proofs) costs fewer cells in flops than a macro
+    walk_req_t store[WALK_QUEUE_DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (write) begin
+        store[write_ptr] <= push_data_i;
+      end
+      if (read) begin
+        read_data <= store[read_ptr];
+      end
+    end
   end
 
-  assign read_data = ram_rdata[PAYLOAD_W-1:0];
-
-  logic unused_lane_bits;
-  assign unused_lane_bits = ^ram_rdata[LANES*LANE_W-1:PAYLOAD_W];
-
-  function automatic logic [QUEUE_PTR_W-1:0] advance(input logic [QUEUE_PTR_W-1:0] ptr);
-    return (ptr == QUEUE_PTR_W'(WALK_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(WALK_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  logic [QUEUE_COUNT_W-1:0] count_next;
+  logic [COUNT_W-1:0] count_next;
 
-  assign count_next = count + QUEUE_COUNT_W'(write) - QUEUE_COUNT_W'(read);
+  assign count_next = count + COUNT_W'(write) - COUNT_W'(read);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -101,8 +122,8 @@ module lgn_ptw_queue
       if (inval_i) begin
         stale_count <= count_next;
       end else begin
-        stale_count <= stale_count + QUEUE_COUNT_W'(write && push_stale) -
-            QUEUE_COUNT_W'(read && stale_flags[read_ptr]);
+        stale_count <= stale_count + COUNT_W'(write && push_stale) -
+            COUNT_W'(read && stale_flags[read_ptr]);
       end
       read_pending <= read;
       if (bypass || read_pending) begin

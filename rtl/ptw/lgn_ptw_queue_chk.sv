@@ -1,16 +1,18 @@
 module lgn_ptw_queue_chk
   import lgn_pkg::*;
-  import lgn_ptw_pkg::*;
-(
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     write,
-    input logic                     read,
-    input logic                     bypass,
-    input logic [QUEUE_COUNT_W-1:0] count,
-    input logic [QUEUE_COUNT_W-1:0] stale_count,
-    input logic                     head_valid,
-    input logic                     head_take
+#(
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::WALK_QUEUE_DEPTH,
+    parameter int unsigned COUNT_W          = $clog2(WALK_QUEUE_DEPTH + 1)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               write,
+    input logic               read,
+    input logic               bypass,
+    input logic [COUNT_W-1:0] count,
+    input logic [COUNT_W-1:0] stale_count,
+    input logic               head_valid,
+    input logic               head_take
 );
 
   default clocking cb @(posedge clk_i);
@@ -19,7 +21,7 @@ module lgn_ptw_queue_chk
 
   // every request past the main TLB fits, so the queue can never be full on a push
   a_no_overflow :
-  assert property (write |-> count < QUEUE_COUNT_W'(WALK_QUEUE_DEPTH));
+  assert property (write |-> count < COUNT_W'(WALK_QUEUE_DEPTH));
   a_no_underflow :
   assert property (read |-> count != '0);
   a_one_port :

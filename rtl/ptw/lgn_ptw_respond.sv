@@ -1,21 +1,24 @@
 module lgn_ptw_respond
   import lgn_pkg::*;
   import lgn_ptw_pkg::*;
-(
-    input  logic                                  clk_i,
-    input  logic                                  rst_ni,
-    input  logic                                  inval_i,
-    input  logic                [ WALK_SLOTS-1:0] request_i,
-    output logic                [ WALK_SLOTS-1:0] grant_o,
-    output logic                [WALK_SLOT_W-1:0] slot_o,
-    output logic                                  load_o,
-    input  walk_result_t                          walk_i,
-    input  waiter_t                               waiter_i,
-    input  logic                                  first_i,
-           lgn_stream_if.source                   rsp_out,
-           lgn_flow_if.source                     fill_out,
-    output logic                                  stale_o,
-    output logic                                  busy_o
+#(
+    parameter int unsigned WALK_SLOTS = lgn_pkg::WALK_SLOTS,
+    parameter int unsigned SLOT_W     = $clog2(WALK_SLOTS)
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 inval_i,
+    input  logic                [WALK_SLOTS-1:0] request_i,
+    output logic                [WALK_SLOTS-1:0] grant_o,
+    output logic                [    SLOT_W-1:0] slot_o,
+    output logic                                 load_o,
+    input  walk_result_t                         walk_i,
+    input  waiter_t                              waiter_i,
+    input  logic                                 first_i,
+           lgn_stream_if.source                  rsp_out,
+           lgn_flow_if.source                    fill_out,
+    output logic                                 stale_o,
+    output logic                                 busy_o
 );
 
   logic any;

@@ -1,4 +1,7 @@
-module lgn_ptw_tb;
+module lgn_ptw_tb #(
+    parameter int unsigned WALK_SLOTS       = lgn_pkg::WALK_SLOTS,
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::WALK_QUEUE_DEPTH
+);
 
   import lgn_pkg::*;
   import lgn_ptw_tb_model::*;
@@ -44,7 +47,10 @@ module lgn_ptw_tb;
       .busy_o  (wc_busy)
   );
 
-  lgn_ptw u_ptw (
+  lgn_ptw #(
+      .WALK_SLOTS      (WALK_SLOTS),
+      .WALK_QUEUE_DEPTH(WALK_QUEUE_DEPTH)
+  ) u_ptw (
       .clk_i   (clk),
       .rst_ni  (rst_n),
       .walk_in (walk),
@@ -225,7 +231,7 @@ module lgn_ptw_tb;
   always @(negedge clk) begin
     walk.valid <= 1'b0;
     // the credits upstream keep at most WALK_QUEUE_DEPTH requests past the main TLB
-    if (rst_n && send_queue.size() != 0 && pending.size() < WALK_QUEUE_DEPTH - 1 && $urandom_range(
+    if (rst_n && send_queue.size() != 0 && pending.size() < WALK_QUEUE_DEPTH && $urandom_range(
             99
         ) < push_percent) begin
       walk.valid <= 1'b1;

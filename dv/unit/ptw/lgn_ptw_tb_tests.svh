@@ -396,13 +396,15 @@ endtask
 // invalidations make every held request stale
 task automatic test_stale();
   ctx_t ctx;
+  int   held;
   ctx = new_ctx(MODE_NESTED, 0, 1, 0);
   for (int i = 0; i < 12; i++) map_page(ctx, (64'h70 + i) << 18, 0, 0);
   latency_min = 10;
   latency_max = 20;
 
-  // held in slots and queue
-  for (int i = 0; i < 12; i++) send(make_request(ctx, (64'h70 + i) << 18, 0, 0, 0));
+  // held in slots and queue, no more than the queue takes at once
+  held = (WALK_QUEUE_DEPTH < 12) ? WALK_QUEUE_DEPTH : 12;
+  for (int i = 0; i < held; i++) send(make_request(ctx, (64'h70 + i) << 18, 0, 0, 0));
   repeat (40) @(posedge clk);
   invalidate(INV_CTX);
   drain();
