@@ -219,6 +219,13 @@ whose requests are stale fills nothing. Before a fault response leaves,
 the walker asks the fault queue for a record slot and learns in the same
 cycle whether the transaction stalls or terminates.
 
+WALK_SLOTS and WALK_QUEUE_DEPTH can be reduced below their package
+values for layout and proofs, never raised, and both are at least 2.
+Every request past the main TLB must fit in the queue, because it has
+no ready signal. A queue of up to 1,024 payload bits is held in flops,
+and a larger one in the RAM macros. CTX_ENTRIES and CTX_MB_DEPTH of the
+context cache are reduced in the same way, each from 2.
+
 Command and fault queues
 ------------------------
 

@@ -19,6 +19,17 @@ module lgn_ctx_cache
 );
 
   localparam int unsigned MB_W = $clog2(CTX_MB_DEPTH);
+  localparam int unsigned ENTRY_W = $clog2(CTX_ENTRIES);
+
+  // sizes, never above the package values that fix the shared formats
+  if (CTX_ENTRIES < 2 || CTX_ENTRIES > lgn_pkg::CTX_ENTRIES) begin : g_entries_range
+    $error("lgn_ctx_cache: CTX_ENTRIES %0d is outside 2 to %0d", CTX_ENTRIES, lgn_pkg::CTX_ENTRIES);
+  end
+  if (CTX_MB_DEPTH < 2 || CTX_MB_DEPTH > lgn_pkg::CTX_MB_DEPTH) begin : g_mb_range
+    $error(
+        "lgn_ctx_cache: CTX_MB_DEPTH %0d is outside 2 to %0d", CTX_MB_DEPTH, lgn_pkg::CTX_MB_DEPTH
+    );
+  end
 
   typedef enum logic [1:0] {
     MB_FREE,
@@ -169,7 +180,7 @@ module lgn_ctx_cache
   // lookup
   logic [CTX_ENTRIES-1:0] hit_vec;
   logic                   hit;
-  logic [  CTX_IDX_W-1:0] hit_idx;
+  logic [    ENTRY_W-1:0] hit_idx;
   ctx_t                   hit_ctx;
 
   always_comb begin
@@ -180,7 +191,7 @@ module lgn_ctx_cache
           (!cc_ctx[e].pide || (cc_pid[e] == stage_req.req.pid));
       if (hit_vec[e]) begin
         hit = 1'b1;
-        hit_idx = CTX_IDX_W'(e);
+        hit_idx = ENTRY_W'(e);
       end
     end
   end
@@ -235,7 +246,7 @@ module lgn_ctx_cache
       end else begin
         stage_op.ctx = hit_ctx;
         stage_op.pred = '{
-            idx: hit_idx,
+            idx: CTX_IDX_W'(hit_idx),
             first_2m: cc_first_2m[hit_idx],
             seen_4k: cc_seen_4k[hit_idx],
             seen_2m: cc_seen_2m[hit_idx]
@@ -465,11 +476,11 @@ module lgn_ctx_cache
   // fills and invalidation of the cache
   logic [CTX_ENTRIES-1:0] fill_match;
   logic                   fill_match_any;
-  logic [  CTX_IDX_W-1:0] fill_match_idx;
+  logic [    ENTRY_W-1:0] fill_match_idx;
   logic                   free_any;
-  logic [  CTX_IDX_W-1:0] free_idx;
-  logic [  CTX_IDX_W-1:0] victim_ptr;
-  logic [  CTX_IDX_W-1:0] fill_idx;
+  logic [    ENTRY_W-1:0] free_idx;
+  logic [    ENTRY_W-1:0] victim_ptr;
+  logic [    ENTRY_W-1:0] fill_idx;
   logic [CTX_ENTRIES-1:0] inval_hit;
 
   always_comb begin
@@ -482,11 +493,11 @@ module lgn_ctx_cache
           (!cc_ctx[e].pide || (cc_pid[e] == walk_pid));
       if (fill_match[e]) begin
         fill_match_any = 1'b1;
-        fill_match_idx = CTX_IDX_W'(e);
+        fill_match_idx = ENTRY_W'(e);
       end
       if (!cc_valid[e]) begin
         free_any = 1'b1;
-        free_idx = CTX_IDX_W'(e);
+        free_idx = ENTRY_W'(e);
       end
     end
   end
@@ -517,7 +528,7 @@ module lgn_ctx_cache
     if (!rst_ni) begin
       victim_ptr <= '0;
     end else if (walk_fill && !fill_match_any && !free_any) begin
-      victim_ptr <= victim_ptr + 1'b1;
+      victim_ptr <= (victim_ptr == ENTRY_W'(CTX_ENTRIES - 1)) ? '0 : victim_ptr + 1'b1;
     end
   end
 
@@ -525,7 +536,7 @@ module lgn_ctx_cache
     logic fills_here;
     logic pred_here;
 
-    assign fills_here = walk_fill && (fill_idx == CTX_IDX_W'(e));
+    assign fills_here = walk_fill && (fill_idx == ENTRY_W'(e));
     assign pred_here  = pred_in.valid && (pred_update.idx == CTX_IDX_W'(e));
 
     always_ff @(posedge clk_i) begin

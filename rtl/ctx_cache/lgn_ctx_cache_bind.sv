@@ -1,4 +1,7 @@
-bind lgn_ctx_cache lgn_ctx_cache_chk u_chk (
+bind lgn_ctx_cache lgn_ctx_cache_chk #(
+    .CTX_ENTRIES (CTX_ENTRIES),
+    .CTX_MB_DEPTH(CTX_MB_DEPTH)
+) u_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .req_valid    (req_in.valid),

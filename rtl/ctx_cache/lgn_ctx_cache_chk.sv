@@ -1,6 +1,9 @@
 module lgn_ctx_cache_chk
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned CTX_ENTRIES  = lgn_pkg::CTX_ENTRIES,
+    parameter int unsigned CTX_MB_DEPTH = lgn_pkg::CTX_MB_DEPTH
+) (
     input logic clk_i,
     input logic rst_ni,
 

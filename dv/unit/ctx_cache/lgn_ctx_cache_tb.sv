@@ -1,4 +1,7 @@
-module lgn_ctx_cache_tb;
+module lgn_ctx_cache_tb #(
+    parameter int unsigned CTX_ENTRIES  = lgn_pkg::CTX_ENTRIES,
+    parameter int unsigned CTX_MB_DEPTH = lgn_pkg::CTX_MB_DEPTH
+);
 
   import lgn_pkg::*;
 
@@ -24,7 +27,10 @@ module lgn_ctx_cache_tb;
   lgn_sync_status_if sync ();
   logic busy;
 
-  lgn_ctx_cache u_dut (
+  lgn_ctx_cache #(
+      .CTX_ENTRIES (CTX_ENTRIES),
+      .CTX_MB_DEPTH(CTX_MB_DEPTH)
+  ) u_dut (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .cfg    (cfg_bus),
