@@ -783,7 +783,11 @@ A fault record is 32 bytes. Record *k* is at FQ_BASE + 32 *k*.
      - GPA
      - For GUEST_PAGE_FAULT, the guest physical address that stage 2
        failed on, with bits 11:0 zero. With S1_TABLE=1 it is the page of
-       the stage-1 table entry. Zero for every other cause.
+       the stage-1 table entry. The address is recorded whole, also where
+       it lies beyond the range of the stage-2 format: in S2 mode it is the
+       upstream address, and a GPA that stage 1 produced holds the PPN of
+       the stage-1 entry in bits 55:12 (with the low page bits from the
+       upstream address for a superpage leaf). Zero for every other cause.
    * - 3
      - 63:0
      - reserved

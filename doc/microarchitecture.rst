@@ -226,6 +226,10 @@ no ready signal. A queue of up to 1,024 payload bits is held in flops,
 and a larger one in the RAM macros. CTX_ENTRIES and CTX_MB_DEPTH of the
 context cache are reduced in the same way, each from 2.
 
+A guest-page fault keeps its whole guest page in the walk slot (52
+bits), so the record holds the address beyond the range of the stage-2
+format as well.
+
 Command and fault queues
 ------------------------
 

@@ -108,8 +108,7 @@ module lgn_ptw
     new_slot.stale = head.stale || inval;
     if (head_key.mode == MODE_S2) begin
       new_slot.final_gppn = head_key.vpn[GPPN_W-1:0];
-      new_slot = start_s2(new_slot, head_key.vpn[PTE_PPN_W-1:0],
-                          head_key.vpn[VPN_W-1:PTE_PPN_W] != '0, S2_FINAL);
+      new_slot = start_s2(new_slot, head_key.vpn, S2_FINAL);
     end else begin
       new_slot.state = WS_S1_LOOKUP;
     end

@@ -109,7 +109,7 @@ package lgn_ptw_pkg;
     logic fault;
     fault_cause_e cause;
     logic s1_table_fault;
-    logic [GPPN_W-1:0] fault_gppn;
+    logic [VPN_W-1:0] fault_gppn;
   } walk_slot_t;
 
   // what the answer and the fill need of a finished walk
@@ -118,7 +118,7 @@ package lgn_ptw_pkg;
     logic fault;
     fault_cause_e cause;
     logic s1_table_fault;
-    logic [GPPN_W-1:0] fault_gppn;
+    logic [VPN_W-1:0] fault_gppn;
     ctx_mode_e mode;
     logic [VMID_W-1:0] vmid;
     logic [ASID_W-1:0] asid;
@@ -183,10 +183,10 @@ package lgn_ptw_pkg;
   endfunction
 
   // a guest physical page beyond the stage-2 format
-  function automatic logic gppn_out_of_range(input logic [PTE_PPN_W-1:0] gppn, input s2_fmt_e fmt);
-    logic [PTE_PPN_W-1:0] limit;
-    limit = (fmt == S2_SV48X4) ? ({PTE_PPN_W{1'b1}} << (GPA_W - PAGE_W)) :
-        ({PTE_PPN_W{1'b1}} << (INDEX_W * 2 + ROOT_INDEX_W));
+  function automatic logic gppn_out_of_range(input logic [VPN_W-1:0] gppn, input s2_fmt_e fmt);
+    logic [VPN_W-1:0] limit;
+    limit = (fmt == S2_SV48X4) ? ({VPN_W{1'b1}} << (GPA_W - PAGE_W)) :
+        ({VPN_W{1'b1}} << (INDEX_W * 2 + ROOT_INDEX_W));
     return (gppn & limit) != '0;
   endfunction
 
@@ -236,7 +236,7 @@ package lgn_ptw_pkg;
 
   // walk steps shared by the lookup, PTE and update stages
   function automatic walk_slot_t fault_slot(input walk_slot_t slot, input fault_cause_e cause,
-                                            input logic s1_table, input logic [GPPN_W-1:0] gppn);
+                                            input logic s1_table, input logic [VPN_W-1:0] gppn);
     walk_slot_t next;
     next = slot;
     next.state = WS_RESPOND;
@@ -247,12 +247,13 @@ package lgn_ptw_pkg;
     return next;
   endfunction
 
-  function automatic walk_slot_t start_s2(input walk_slot_t slot, input logic [PTE_PPN_W-1:0] gppn,
-                                          input logic beyond, input s2_purpose_e purpose);
+  // the fault record keeps the whole guest page, also beyond the stage-2 format
+  function automatic walk_slot_t start_s2(input walk_slot_t slot, input logic [VPN_W-1:0] gppn,
+                                          input s2_purpose_e purpose);
     walk_slot_t next;
     next = slot;
-    if (beyond || gppn_out_of_range(gppn, slot.key.s2_fmt)) begin
-      next = fault_slot(slot, CAUSE_GUEST_PAGE_FAULT, purpose != S2_FINAL, gppn[GPPN_W-1:0]);
+    if (gppn_out_of_range(gppn, slot.key.s2_fmt)) begin
+      next = fault_slot(slot, CAUSE_GUEST_PAGE_FAULT, purpose != S2_FINAL, gppn);
     end else begin
       next.s2_purpose = purpose;
       next.s2_gppn = gppn[GPPN_W-1:0];
@@ -284,7 +285,7 @@ package lgn_ptw_pkg;
   function automatic walk_slot_t s1_table_ready(input walk_slot_t slot);
     walk_slot_t next;
     if (slot.key.mode == MODE_NESTED) begin
-      next = start_s2(slot, PTE_PPN_W'(slot.s1_table), 1'b0, S2_TABLE);
+      next = start_s2(slot, VPN_W'(slot.s1_table), S2_TABLE);
     end else begin
       next = s1_read_at(slot, slot.s1_table[PPN_W-1:0]);
     end
@@ -314,10 +315,10 @@ package lgn_ptw_pkg;
           next.table_level = LEVEL_W'(l);
         end
       end
-      next = start_s2(next, PTE_PPN_W'(slot.table_gppn[next.table_level]), 1'b0, S2_A_TABLE);
+      next = start_s2(next, VPN_W'(slot.table_gppn[next.table_level]), S2_A_TABLE);
     end else if (slot.s1_update) begin
       if (slot.key.mode == MODE_NESTED) begin
-        next = start_s2(slot, PTE_PPN_W'(slot.s1_table), 1'b0, S2_AD_TABLE);
+        next = start_s2(slot, VPN_W'(slot.s1_table), S2_AD_TABLE);
       end else begin
         next =
             begin_update(slot, UPD_S1_LEAF, slot.s1_pte_addr, slot.s1_pte, slot.key.access.write);

@@ -77,12 +77,7 @@ module lgn_ptw_respond
           entry: walk_i.fault ? tlb_entry_t'('0) : entry,
           cause: walk_i.fault ? walk_i.cause : CAUSE_NONE,
           s1_table: walk_i.fault && walk_i.s1_table_fault,
-          gppn:
-          (
-          walk_i.fault && walk_i.cause == CAUSE_GUEST_PAGE_FAULT
-          ) ?
-          VPN_W'(walk_i.fault_gppn)
-          : '0,
+          gppn: (walk_i.fault && walk_i.cause == CAUSE_GUEST_PAGE_FAULT) ? walk_i.fault_gppn : '0,
           ctx_stall: waiter_i.ctx_stall,
           ctx_suppress: waiter_i.ctx_suppress,
           ctx_pide: waiter_i.ctx_pide,

@@ -79,7 +79,7 @@ module lgn_ptw_step
     end else if (page_fault) begin
       if (stage2) begin
         slot_o = fault_slot(slot_i, CAUSE_GUEST_PAGE_FAULT, slot_i.s2_purpose != S2_FINAL,
-                            slot_i.s2_gppn);
+                            VPN_W'(slot_i.s2_gppn));
       end else begin
         slot_o = fault_slot(slot_i, CAUSE_S1_PAGE_FAULT, 1'b0, '0);
       end
@@ -95,7 +95,7 @@ module lgn_ptw_step
       slot_o.s1_level = level - 1'b1;
       slot_o.s1_table = ppn[GPPN_W-1:0];
       if (slot_i.key.mode == MODE_NESTED) begin
-        slot_o = start_s2(slot_o, ppn, 1'b0, S2_TABLE);
+        slot_o = start_s2(slot_o, VPN_W'(ppn), S2_TABLE);
       end else begin
         slot_o = s1_read_at(slot_o, ppn[PPN_W-1:0]);
       end
@@ -147,7 +147,7 @@ module lgn_ptw_step
       slot_o.s1_update = missing;
       if (slot_i.key.mode == MODE_NESTED) begin
         slot_o.final_gppn = output_page[GPPN_W-1:0];
-        slot_o = start_s2(slot_o, output_page, 1'b0, S2_FINAL);
+        slot_o = start_s2(slot_o, VPN_W'(output_page), S2_FINAL);
       end else begin
         slot_o.s2_update = 1'b0;
         slot_o.result_ppn = output_page[PPN_W-1:0];

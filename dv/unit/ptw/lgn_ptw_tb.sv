@@ -200,6 +200,7 @@ module lgn_ptw_tb #(
   int atomics = 0;
   longint atomic_errors = 0;
   tlb_fill_t fills[$];
+  crsp_t answers[longint unsigned];
   crsp_t fresh_ok[$];
   crsp_t all_ok[$];
 
@@ -283,7 +284,7 @@ module lgn_ptw_tb #(
   function automatic bit same_result(crsp_t got, result_t want);
     if (!want.ok) begin
       return got.status == XS_FAULT && got.cause == want.cause &&
-          got.s1_table == want.s1_table && got.gppn == GPPN_W'(want.gppn);
+          got.s1_table == want.s1_table && got.gppn == VPN_W'(want.gppn);
     end
     return got.status == XS_OK && got.entry == want.entry;
   endfunction
@@ -301,6 +302,7 @@ module lgn_ptw_tb #(
     end
     entry = pending[id];
     pending.delete(id);
+    answers[id] = got;
     answered++;
     unanswered--;
     if (got.req != entry.request.req) fail($sformatf("request %0d: req field changed", id));

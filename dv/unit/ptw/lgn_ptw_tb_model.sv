@@ -149,7 +149,7 @@ package lgn_ptw_tb_model;
     result = '{default: 0, cause: CAUSE_NONE};
     result.cause = cause;
     result.s1_table = s1_table;
-    result.gppn = (cause == CAUSE_GUEST_PAGE_FAULT) ? (gppn & ((64'h1 << GPPN_W) - 1)) : 0;
+    result.gppn = (cause == CAUSE_GUEST_PAGE_FAULT) ? gppn : 0;
     return result;
   endfunction
 

@@ -230,6 +230,69 @@ task automatic test_faults();
   check_fills();
 endtask
 
+// guest-page faults keep the whole GPA, here beyond 2^50
+task automatic expect_gpa(ctx_t ctx, longint unsigned vpn, bit s1_table, longint unsigned gppn);
+  walk_req_t request;
+  longint unsigned id;
+  request = make_request(ctx, vpn, 0, 0, 0);
+  id = request_id(request.req);
+  send(request);
+  drain();
+  if (!answers.exists(id)) begin
+    fail($sformatf("no answer for the walk of vpn %h", vpn));
+  end else if (answers[id].status != XS_FAULT || answers[id].cause != CAUSE_GUEST_PAGE_FAULT ||
+               answers[id].s1_table != s1_table || answers[id].gppn != VPN_W'(gppn)) begin
+    fail($sformatf(
+         "vpn %h: cause %h s1_table %0b gpa page %h, expected guest-page fault %0b %h",
+         vpn,
+         answers[id].cause,
+         answers[id].s1_table,
+         answers[id].gppn,
+         s1_table,
+         gppn
+         ));
+  end
+endtask
+
+task automatic test_wide_gpa();
+  ctx_t nested39;
+  ctx_t nested48;
+  ctx_t s2;
+  longint unsigned vpn;
+
+  // stage-1 leaves whose GPA is at or above 2^50, 4 KiB and 2 MiB
+  nested39 = new_ctx(MODE_NESTED, 0, 0, 0);
+  nested48 = new_ctx(MODE_NESTED, 1, 1, 0);
+  vpn = 64'h16 << 18;
+  s1_map(nested39, vpn, 64'h40_0000_0000, 0, LEAF_RW);
+  expect_gpa(nested39, vpn, 0, 64'h40_0000_0000);
+  vpn = (64'h17 << 18) | 64'h5;
+  s1_map(nested39, vpn, 64'hab_cdef_0123, 0, LEAF_RW);
+  expect_gpa(nested39, vpn, 0, 64'hab_cdef_0123);
+  vpn = (64'h18 << 18) | 64'h1a5;
+  s1_map(nested48, vpn, 64'hfff_ffff_fe00, 1, LEAF_RW);
+  expect_gpa(nested48, vpn, 0, 64'hfff_ffff_ffa5);
+  vpn = 64'h19 << 18;
+  s1_map(nested48, vpn, 64'hfff_ffff_ffff, 0, LEAF_RW);
+  expect_gpa(nested48, vpn, 0, 64'hfff_ffff_ffff);
+
+  // a stage-1 table page at and above 2^50
+  vpn = 64'h1a << 18;
+  map_page(nested48, vpn, 0, 0);
+  memory.poke(s1_entry_addr(nested48, vpn, 1), (64'h40_0000_0000 << 10) | PTE_V);
+  expect_gpa(nested48, vpn, 1, 64'h40_0000_0000);
+  vpn = 64'h1b << 18;
+  map_page(nested39, vpn, 0, 0);
+  memory.poke(s1_entry_addr(nested39, vpn, 1), (64'h812_3456_789a << 10) | PTE_V);
+  expect_gpa(nested39, vpn, 1, 64'h812_3456_789a);
+
+  // stage 2 alone, the upstream address whole
+  s2 = new_ctx(MODE_S2, 0, 1, 0);
+  expect_gpa(s2, 64'h4_0000_0000_0, 0, 64'h4_0000_0000_0);
+  expect_gpa(s2, 64'hf_edcb_a987_6543, 0, 64'hf_edcb_a987_6543);
+  check_fills();
+endtask
+
 // accessed and dirty updates, a compare that fails, an error on the update
 task automatic test_access_dirty();
   ctx_t s1;
@@ -755,6 +818,7 @@ task automatic run_tests();
   test_superpages();
   $display("superpages done at %0d", cycle);
   test_faults();
+  test_wide_gpa();
   $display("faults done at %0d", cycle);
   test_access_dirty();
   $display("accessed/dirty done at %0d", cycle);
