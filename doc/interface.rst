@@ -1867,11 +1867,27 @@ same-page filter, a stale walk fills neither the main TLB nor the walk
 cache, and a stale directory walk does not fill the context cache. No
 fresh request attaches to the walk of a stale request.
 
-A request parked on a context miss is replayed into the context stage
-when its directory walk completes, whether or not the fill was written.
-The replay clears its stale flag, because the request holds no context
-or translation yet and reads the context afresh. A replay that misses
-again parks again.
+A request parked on a context miss waits for a directory walk of its
+device ID and process ID. When that walk completes, the request is
+replayed into the context stage with the context or the fault that the
+walk read, whether or not the fill was written. It keeps its stale flag,
+because the walk may have read the context before an invalidation. A
+parked request of the same device ID with another process ID is
+replayed as a new lookup, which clears its stale flag because the
+request holds no context yet, and it parks again on a miss. A request
+that misses while a walk of its key runs waits for a later walk if an
+invalidation has passed the context stage since that walk started.
+
+Directory walks start one at a time, in round-robin order over the
+parked requests, and the next walk starts only after every request
+replayed by the last one has left the miss buffer. After a command, a
+waiting replay enters the context stage before the next command. A
+walk reads at most three entries (the level-1 entry, the device
+context and the process-table entry). A request that misses in the
+context cache is therefore answered before the context cache has
+issued 3 x (M + 1) directory reads after the miss, where M is the
+number of miss-buffer entries (17, so 54 reads), however many commands
+arrive.
 
 Where an invalidation takes effect
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -147,7 +147,8 @@ Central pipeline
 
 One operation enters the pipeline per cycle. Command-queue operations
 go first, then replays from the context miss buffer, then new requests
-from the arbiter.
+from the arbiter. A replay that has waited behind a command goes before
+the next command.
 
 Context stage
 ~~~~~~~~~~~~~
@@ -156,12 +157,20 @@ The context cache is looked up by device ID and process ID. On a miss
 the request parks in the context miss buffer and the directory walker
 reads the level-1 entry, the device context and, for contexts with
 process IDs, the process-table entry. When the directory walk ends, the
-parked requests replay whether or not the fill was written, and a
-replay that misses again parks again. A replay clears the request's
-stale flag. Bypass, fault-all and context errors are answered here but
-still pass through the TLB stage, so every response leaves the
-pipeline in order. An INVAL_CTX operation clears its entries as it
-passes this stage.
+parked requests replay whether or not the fill was written. A request
+that waited on the walk takes the walk's context or fault from the
+walker's output registers, and keeps its stale flag. Other requests of
+the device look the cache up again, which clears their stale flag, and
+park again on a miss. The walker's outputs must hold until every
+waiter has replayed, so the next walk starts only when no replay is
+left, and after each command a waiting replay goes before the next
+command. An invalidation during a walk stops only its fill, so a miss
+is answered within a bounded number of walks. The answer of a waiter
+carries the index of the entry that the walk filled and clear size
+bits, as a lookup of that entry would. Bypass, fault-all and context
+errors are answered here but still pass through the TLB stage, so
+every response leaves the pipeline in order. An INVAL_CTX operation
+clears its entries as it passes this stage.
 
 Main-TLB stage
 ~~~~~~~~~~~~~~

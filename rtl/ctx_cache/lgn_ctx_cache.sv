@@ -55,6 +55,7 @@ module lgn_ctx_cache
   xreq_t        [CTX_MB_DEPTH-1:0] mb_req;
   logic         [CTX_MB_DEPTH-1:0] mb_stale;
   logic         [CTX_MB_DEPTH-1:0] mb_err;
+  logic         [CTX_MB_DEPTH-1:0] mb_direct;
   fault_cause_e                    mb_cause    [CTX_MB_DEPTH];
   logic         [CTX_MB_DEPTH-1:0] mb_pide;
   logic         [CTX_MB_DEPTH-1:0] mb_suppress;
@@ -103,6 +104,7 @@ module lgn_ctx_cache
   logic                                   pick_cmd;
   logic                                   pick_inval;
   logic                                   take_req;
+  logic                                   replay_turn;
 
   assign stage_ready = !out_valid || op_out.ready;
 
@@ -121,15 +123,28 @@ module lgn_ctx_cache
   // a pin request may park, so it needs a free miss-buffer entry like a new request; the
   // source is chosen without op_out.ready, which only enables the updates and may come late
   assign cmd_room = (cmd.kind == COP_INVAL) || mb_free_any;
-  assign pick_cmd = cmd_in.valid && cmd_room;
+
+  // after a command a waiting replay goes first, so a stream of commands cannot hold back the
+  // answers of a directory walk
+  assign pick_cmd = cmd_in.valid && cmd_room && !(replay_turn && replay_any);
   assign pick_replay = !pick_cmd && replay_any;
-  assign pick_inval = cmd_in.valid && (cmd.kind == COP_INVAL);
+  assign pick_inval = pick_cmd && (cmd.kind == COP_INVAL);
 
   assign take_cmd = pick_cmd && stage_ready;
   assign take_replay = pick_replay && stage_ready;
   assign take_req = !cmd_in.valid && !replay_any && req_in.valid && stage_ready && mb_free_any;
 
-  assign cmd_in.ready = stage_ready && cmd_room;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      replay_turn <= 1'b0;
+    end else if (take_cmd) begin
+      replay_turn <= 1'b1;
+    end else if (take_replay) begin
+      replay_turn <= 1'b0;
+    end
+  end
+
+  assign cmd_in.ready = stage_ready && cmd_room && !(replay_turn && replay_any);
   assign req_in.ready = stage_ready && !cmd_in.valid && !replay_any && mb_free_any;
 
   // context stage
@@ -144,6 +159,8 @@ module lgn_ctx_cache
   // replayed entry
   xreq_t       replay_req;
   logic        replay_err;
+  logic        replay_direct;
+  logic        replay_stale;
   logic  [7:0] replay_cause;
   logic        replay_pide;
   logic        replay_suppress;
@@ -151,6 +168,8 @@ module lgn_ctx_cache
   always_comb begin
     replay_req = '0;
     replay_err = 1'b0;
+    replay_direct = 1'b0;
+    replay_stale = 1'b0;
     replay_cause = '0;
     replay_pide = 1'b0;
     replay_suppress = 1'b0;
@@ -158,6 +177,8 @@ module lgn_ctx_cache
       if (replay_grant[i]) begin
         replay_req |= mb_req[i];
         replay_err |= mb_err[i];
+        replay_direct |= mb_direct[i];
+        replay_stale |= mb_stale[i];
         replay_cause |= mb_cause[i];
         replay_pide |= mb_pide[i];
         replay_suppress |= mb_suppress[i];
@@ -175,7 +196,13 @@ module lgn_ctx_cache
     end
   end
 
+  // a waiter of a directory walk takes the walk's outcome, not a second lookup
+  logic               use_walk;
+  ctx_t               walk_ctx;
+  logic [ENTRY_W-1:0] walk_fill_idx;
+
   assign stage_err = pick_replay && replay_err;
+  assign use_walk  = pick_replay && replay_direct;
 
   // lookup
   logic [CTX_ENTRIES-1:0] hit_vec;
@@ -196,7 +223,28 @@ module lgn_ctx_cache
     end
   end
 
+  logic      found;
+  ctx_t      found_ctx;
+  ctx_pred_t found_pred;
+
   assign hit_ctx = cc_ctx[hit_idx];
+  assign found = use_walk || hit;
+  assign found_ctx = use_walk ? walk_ctx : hit_ctx;
+
+  // a waiter of the walk sees the clear bits of the entry just filled; after a stopped walk the
+  // index names no entry of its context, which costs at most a wrong size guess
+  always_comb begin
+    if (use_walk) begin
+      found_pred = '{idx: CTX_IDX_W'(walk_fill_idx), default: 1'b0};
+    end else begin
+      found_pred = '{
+          idx: CTX_IDX_W'(hit_idx),
+          first_2m: cc_first_2m[hit_idx],
+          seen_4k: cc_seen_4k[hit_idx],
+          seen_2m: cc_seen_2m[hit_idx]
+      };
+    end
+  end
 
   // address checks
   logic [VPN_W-1:38-PAGE_W] vpn;
@@ -210,8 +258,8 @@ module lgn_ctx_cache
   assign high_zero = vpn[VPN_W-1:PA_W-PAGE_W] == '0;
   assign sv39_ok = (vpn[VPN_W-1:38-PAGE_W] == '0) || (vpn[VPN_W-1:38-PAGE_W] == '1);
   assign sv48_ok = (vpn[VPN_W-1:47-PAGE_W] == '0) || (vpn[VPN_W-1:47-PAGE_W] == '1);
-  assign s1_ok = (hit_ctx.s1_fmt == S1_SV48) ? sv48_ok : sv39_ok;
-  assign s2_ok = (hit_ctx.s2_fmt == S2_SV48X4) ? (vpn[VPN_W-1:50-PAGE_W] == '0) :
+  assign s1_ok = (found_ctx.s1_fmt == S1_SV48) ? sv48_ok : sv39_ok;
+  assign s2_ok = (found_ctx.s2_fmt == S2_SV48X4) ? (vpn[VPN_W-1:50-PAGE_W] == '0) :
       (vpn[VPN_W-1:41-PAGE_W] == '0);
 
   // outcome of the stage
@@ -227,7 +275,8 @@ module lgn_ctx_cache
       stage_op.req   = '0;
       stage_op.inval = cmd.inval;
     end else begin
-      stage_op.kind = POP_REQ;
+      stage_op.kind  = POP_REQ;
+      stage_op.stale = pick_replay && (replay_direct || replay_err) && replay_stale;
       if (dir_mode == DIR_BARE) begin
         stage_op.resolved = 1'b1;
         stage_op.ctx.mode = MODE_BYPASS;
@@ -241,17 +290,12 @@ module lgn_ctx_cache
         stage_op.cause    = fault_cause_e'(replay_cause);
         stage_op.ctx.pide = replay_pide;
         stage_op.ctx.suppress = replay_suppress;
-      end else if (!hit) begin
+      end else if (!found) begin
         stage_miss = 1'b1;
       end else begin
-        stage_op.ctx = hit_ctx;
-        stage_op.pred = '{
-            idx: CTX_IDX_W'(hit_idx),
-            first_2m: cc_first_2m[hit_idx],
-            seen_4k: cc_seen_4k[hit_idx],
-            seen_2m: cc_seen_2m[hit_idx]
-        };
-        unique case (hit_ctx.mode)
+        stage_op.ctx  = found_ctx;
+        stage_op.pred = found_pred;
+        unique case (found_ctx.mode)
           MODE_BYPASS: begin
             stage_op.resolved = 1'b1;
             stage_op.status   = high_zero ? XS_OK : XS_FAULT;
@@ -312,7 +356,6 @@ module lgn_ctx_cache
   fault_cause_e                    walk_cause;
   logic                            walk_pide;
   logic                            walk_suppress;
-  ctx_t                            walk_ctx;
   logic                            walk_killed;
   logic         [       DID_W-1:0] walk_did;
   logic         [       PID_W-1:0] walk_pid;
@@ -337,7 +380,9 @@ module lgn_ctx_cache
       .grant_valid_o(start_any)
   );
 
-  assign walk_start = start_any && !walk_busy;
+  // the next walk waits until every replay of the last one has left, because a waiter of the
+  // walk reads its outcome from the walker
+  assign walk_start = start_any && !walk_busy && (mb_ready == '0);
 
   always_comb begin
     start_did = '0;
@@ -384,7 +429,8 @@ module lgn_ctx_cache
     end
   end
 
-  // an invalidation in the completion cycle still stops the fill
+  // an invalidation in the completion cycle still stops the fill; the waiters of a stopped walk
+  // take its outcome marked stale, so they end after a bounded number of walks
   assign walk_deliver = walk_done && !walk_killed && !inval_now;
   assign walk_fill = walk_deliver && walk_ok;
 
@@ -406,7 +452,7 @@ module lgn_ctx_cache
     if (walk_done && (stage_req.req.did == walk_did)) begin
       park_state = MB_READY;
       park_err   = walk_deliver && !walk_ok && key_is_walk;
-    end else if ((walk_busy && key_is_walk) || (walk_start && key_is_start)) begin
+    end else if ((walk_busy && !walk_killed && key_is_walk) || (walk_start && key_is_start)) begin
       park_state = MB_ATTACHED;
     end else begin
       park_state = MB_WAIT;
@@ -432,21 +478,25 @@ module lgn_ctx_cache
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        mb_state[i] <= MB_FREE;
-        mb_stale[i] <= 1'b0;
-        mb_err[i]   <= 1'b0;
+        mb_state[i]  <= MB_FREE;
+        mb_stale[i]  <= 1'b0;
+        mb_err[i]    <= 1'b0;
+        mb_direct[i] <= 1'b0;
       end else if (parks_here) begin
-        mb_state[i] <= park_state;
-        mb_stale[i] <= 1'b0;
-        mb_err[i]   <= park_err;
+        mb_state[i]  <= park_state;
+        mb_stale[i]  <= 1'b0;
+        mb_err[i]    <= park_err;
+        mb_direct[i] <= 1'b0;
       end else if (leaves) begin
-        mb_state[i] <= MB_FREE;
-        mb_stale[i] <= 1'b0;
-        mb_err[i]   <= 1'b0;
+        mb_state[i]  <= MB_FREE;
+        mb_stale[i]  <= 1'b0;
+        mb_err[i]    <= 1'b0;
+        mb_direct[i] <= 1'b0;
       end else begin
         if (walk_done && mb_attached[i]) begin
-          mb_state[i] <= MB_READY;
-          mb_err[i]   <= walk_deliver && !walk_ok && same_key;
+          mb_state[i]  <= MB_READY;
+          mb_err[i]    <= !walk_ok && same_key;
+          mb_direct[i] <= walk_ok && same_key;
         end else if (walk_done && (mb_state[i] == MB_WAIT) && same_did) begin
           mb_state[i] <= MB_READY;
         end else if (starts_here) begin
@@ -454,7 +504,6 @@ module lgn_ctx_cache
         end
         if (inval_now && mb_used[i]) begin
           mb_stale[i] <= 1'b1;
-          mb_err[i]   <= 1'b0;
         end
       end
     end
@@ -525,6 +574,12 @@ module lgn_ctx_cache
   end
 
   always_ff @(posedge clk_i) begin
+    if (walk_done) begin
+      walk_fill_idx <= fill_idx;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       victim_ptr <= '0;
     end else if (walk_fill && !fill_match_any && !free_any) begin
@@ -574,7 +629,7 @@ module lgn_ctx_cache
     end
   end
 
-  assign sync.ctx_stale = |(mb_stale & mb_used);
+  assign sync.ctx_stale = (|(mb_stale & mb_used)) || (out_valid && out_op.stale);
   assign busy_o = out_valid || (|mb_used) || walk_busy;
 
 endmodule

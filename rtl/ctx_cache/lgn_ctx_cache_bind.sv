@@ -27,6 +27,8 @@ bind lgn_ctx_cache lgn_ctx_cache_chk #(
     .mb_used      (mb_used),
     .mb_attached  (mb_attached),
     .mb_stale     (mb_stale),
+    .mb_ready     (mb_ready),
+    .mb_direct    (mb_direct),
     .mb_req       (mb_req),
     .stage_valid  (stage_valid),
     .hit_vec      (hit_vec),

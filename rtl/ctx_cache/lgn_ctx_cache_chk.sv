@@ -32,6 +32,8 @@ module lgn_ctx_cache_chk
     input logic  [CTX_MB_DEPTH-1:0] mb_used,
     input logic  [CTX_MB_DEPTH-1:0] mb_attached,
     input logic  [CTX_MB_DEPTH-1:0] mb_stale,
+    input logic  [CTX_MB_DEPTH-1:0] mb_ready,
+    input logic  [CTX_MB_DEPTH-1:0] mb_direct,
     input xreq_t [CTX_MB_DEPTH-1:0] mb_req,
     input logic                     stage_valid,
     input logic  [ CTX_ENTRIES-1:0] hit_vec,
@@ -125,7 +127,22 @@ module lgn_ctx_cache_chk
   end
 
   a_ctx_stale :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_stale == (|(mb_stale & mb_used)))
-  else $error("ctx_stale does not reflect the parked requests");
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_stale == ((|(mb_stale & mb_used)) || (op_valid && op.stale)))
+  else $error("ctx_stale does not reflect the parked requests and the stage output");
+
+  // walk outcomes held for their waiters
+  a_start_after_replays :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> mb_ready == '0)
+  else $error("directory walk started before the waiters of the last one replayed");
+
+  a_direct_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mb_direct & ~mb_ready) == '0)
+  else $error("miss-buffer entry holds a walk outcome while not ready");
+
+  a_stale_op_req :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op.stale |-> op.kind == POP_REQ)
+  else $error("stale invalidation leaves the context stage");
 
 endmodule

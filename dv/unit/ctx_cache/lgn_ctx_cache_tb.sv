@@ -383,6 +383,10 @@ module lgn_ctx_cache_tb #(
   result_t out_exp1[NUM_TAGS];
   result_t out_later[NUM_TAGS][$];
   int out_since[NUM_TAGS];
+  int out_reads[NUM_TAGS];
+  bit out_inval[NUM_TAGS];
+  int dir_reads = 0;
+  int max_answer_reads = 0;
   pipe_op_t out_last_op[NUM_TAGS];
   int cmd_pushed = 0;
   int cmd_accepted = 0;
@@ -544,12 +548,15 @@ module lgn_ctx_cache_tb #(
       out_exp1[t] = model(req_in.data, dir_mode, window_open);
       out_later[t].delete();
       out_since[t] = cycle;
+      out_reads[t] = dir_reads;
+      out_inval[t] = 0;
       outstanding++;
     end
     if (cmd_taken) begin
       cmd_accepted++;
       if (cmd_in.data.kind == COP_INVAL) begin
         inval_expected.push_back(cmd_in.data.inval);
+        for (int t = 0; t < NUM_TAGS; t++) if (out_busy[t]) out_inval[t] = 1;
         if (window_open && cmd_accepted >= window_close_at) begin
           window_open = 0;
           old_mem.delete();
@@ -564,6 +571,8 @@ module lgn_ctx_cache_tb #(
         out_exp1[t] = model(cmd_in.data.pin_req, dir_mode, window_open);
         out_later[t].delete();
         out_since[t] = cycle;
+        out_reads[t] = dir_reads;
+        out_inval[t] = 0;
       end
     end
 
@@ -579,6 +588,7 @@ module lgn_ctx_cache_tb #(
         job.data[b] = read_dw(mem_rd.req_addr + 48'(b * 8), 0);
         job.err[b]  = read_err(mem_rd.req_addr + 48'(b * 8));
       end
+      dir_reads++;
       if (reads_of.exists(mem_rd.req_addr)) reads_of[mem_rd.req_addr]++;
       else reads_of[mem_rd.req_addr] = 1;
       jobs.push_back(job);
@@ -589,7 +599,7 @@ module lgn_ctx_cache_tb #(
       pipe_op_t op;
       op = op_out.data;
       n_ops++;
-      if (op.stale) fail("op leaves the context stage stale");
+      if (op.stale && !sync.ctx_stale) fail("stale op leaves the context stage without ctx_stale");
       if (op.kind == POP_INVAL) begin
         n_inval++;
         if (inval_expected.size() == 0) fail("unexpected invalidation op");
@@ -605,6 +615,18 @@ module lgn_ctx_cache_tb #(
         t = tag_of(op.req);
         if (!out_busy[t]) fail($sformatf("op for unknown tag %0d", t));
         else begin
+          // the specification's bound on a context miss, counted from the request's acceptance
+          if (dir_reads - out_reads[t] > 3 * (CTX_MB_DEPTH + 1))
+            fail($sformatf(
+                 "tag %0d answered after %0d directory reads, bound %0d",
+                 t,
+                 dir_reads - out_reads[t],
+                 3 * (CTX_MB_DEPTH + 1)
+                 ));
+          if (dir_reads - out_reads[t] > max_answer_reads)
+            max_answer_reads = dir_reads - out_reads[t];
+          if (op.stale && !out_inval[t])
+            fail($sformatf("tag %0d answered stale without an invalidation", t));
           now = model(op.req, dir_mode, 0);
           if (op.req != out_req[t]) fail($sformatf("tag %0d request payload changed", t));
           allowed = result_match(op, out_exp0[t]) || result_match(op, out_exp1[t]) ||
@@ -904,16 +926,14 @@ module lgn_ctx_cache_tb #(
       fail("predictor bits survived a context invalidation");
   endtask
 
-  // directed: an unrelated invalidation during a directory walk (DR5) and replay of a
-  // parked request that it made stale
+  // directed: an unrelated invalidation during a directory walk; the waiter takes the walk's
+  // outcome marked stale, and the cache is not filled
   task automatic test_walk_killed();
     pipe_op_t op;
     xreq_t r;
     int device;
     int reads_before;
-    int l1_before;
-    bit stale_after_replay;
-    logic [PA_W-1:0] l1_addr;
+    bit stale_seen_with_op;
     cmd_op_t inv;
     device = 1;
     send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
@@ -923,9 +943,6 @@ module lgn_ctx_cache_tb #(
         reads_of[ctx_addr_of(dev_did[device])] : 0;
     r = random_request(0);
     r.req.did = dev_did[device];
-    l1_addr = {DDT_PPN, 12'h000} + 48'(r.req.did[15:6]) * 8;
-    l1_before = reads_of.exists(l1_addr) ? reads_of[l1_addr] : 0;
-    stale_after_replay = 0;
     req_valid_q = 1;
     req_data_q = r;
     do step(); while (!req_taken);
@@ -936,19 +953,82 @@ module lgn_ctx_cache_tb #(
     inv.inval.scope = INV_VA;
     saw_stale = 0;
     send_cmd(inv);
-    // after the stopped walk the request parks again, fresh, behind a new walk
-    for (int i = 0; i < 3000 && out_busy[tag_of(r)]; i++) begin
-      step();
-      if (reads_of[l1_addr] - l1_before >= 2 && out_busy[tag_of(r)] && sync.ctx_stale)
-        stale_after_replay = 1;
-    end
-    if (stale_after_replay) fail("replayed request still marked stale");
+    for (int i = 0; i < 3000 && out_busy[tag_of(r)]; i++) step();
+    op = out_last_op[tag_of(r)];
     if (out_busy[tag_of(r)]) fail("request parked across an invalidation never answered");
+    else if (!op.stale) fail("answer of a walk stopped by an invalidation is not stale");
     if (!saw_stale) fail("parked request was not marked stale by the invalidation");
     if (sync.ctx_stale) fail("stale flag not cleared by the replay");
-    if (reads_of[ctx_addr_of(dev_did[device])] - reads_before < 2)
-      fail("walk stopped by an invalidation was not repeated");
+    if (reads_of[ctx_addr_of(dev_did[device])] - reads_before != 1)
+      fail($sformatf(
+           "walk stopped by an invalidation: %0d context reads, expected 1",
+           reads_of[ctx_addr_of(
+               dev_did[device]
+           )] - reads_before
+           ));
+
+    // the stopped walk did not fill, so the next request walks again
+    r.req.slot = r.req.slot + 1'b1;
+    single(r, op);
+    if (op.stale) fail("request after the invalidation answered stale");
+    if (reads_of[ctx_addr_of(dev_did[device])] - reads_before != 2)
+      fail("a walk stopped by an invalidation filled the context cache");
     mem_latency_max = 20;
+  endtask
+
+  // directed: invalidations back to back, each arriving faster than a directory walk ends; every
+  // miss is answered within the bound, stale, and the invalidations keep flowing
+  task automatic test_inval_stream();
+    xreq_t r[4];
+    int devices[4] = '{0, 3, 4, 5};
+    int inval_before;
+    int answered;
+    int misses;
+    cmd_op_t inv;
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    mem_latency_max = 30;
+    mem_ready_rate = 100;
+    op_ready_rate = 100;
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_VA;
+    for (int i = 0; i < 1500; i++) send_cmd(inv);
+    inval_before = n_inval;
+    misses = (CTX_MB_DEPTH < 4) ? CTX_MB_DEPTH : 4;
+    for (int k = 0; k < 4; k++) begin
+      r[k] = random_request(0);
+      r[k].req.did = dev_did[devices[k]];
+      r[k].req.slot = MB_IDX_W'(k);
+      r[k].port = PORT_W'(k);
+      out_busy[tag_of(r[k])] = 0;
+    end
+    // requests enter while the stream runs, in gaps left between the commands
+    for (int k = 0; k < misses; k++) begin
+      cmd_valid_q = 0;
+      req_valid_q = 1;
+      req_data_q  = r[k];
+      do step(); while (!req_taken);
+      req_valid_q = 0;
+    end
+    answered = 0;
+    for (int i = 0; i < 3000 && answered < misses; i++) begin
+      step();
+      answered = 0;
+      for (int k = 0; k < misses; k++) if (!out_busy[tag_of(r[k])]) answered++;
+    end
+    if (answered != misses)
+      fail($sformatf("%0d of %0d misses answered under an invalidation stream", answered, misses));
+    if (cmd_queue.size() == 0) fail("invalidation stream ended before the misses were answered");
+    for (int k = 0; k < misses; k++) begin
+      if (!out_busy[tag_of(r[k])] && !out_last_op[tag_of(r[k])].stale)
+        fail($sformatf("miss %0d answered fresh under an invalidation stream", k));
+    end
+    if (n_inval - inval_before < 100) fail("invalidations held back by the replays");
+    drain(20000);
+    mem_latency_max = 20;
+    mem_ready_rate  = 70;
+    op_ready_rate   = 70;
   endtask
 
   // directed: a context invalidation a few cycles either side of the end of a directory walk;
@@ -1027,6 +1107,8 @@ module lgn_ctx_cache_tb #(
     test_walk_killed();
     drain(500);
     expect_idle("walk killed");
+    test_inval_stream();
+    expect_idle("invalidation stream");
     test_inval_timing();
     drain(500);
     expect_idle("invalidation timing");
@@ -1055,6 +1137,7 @@ module lgn_ctx_cache_tb #(
 
     $display("ops %0d: lookups %0d, resolved %0d, invalidations %0d", n_ops, n_lookup, n_resolved,
              n_inval);
+    $display("most directory reads before an answer: %0d", max_answer_reads);
     $display("causes: ok/none %0d ddt %0d ctx %0d misconfig %0d pt %0d access %0d fault_all %0d",
              n_cause[0], n_cause[1], n_cause[2], n_cause[3], n_cause[4], n_cause[5], n_cause[6]);
     $display("        s1 %0d guest %0d access %0d", n_cause[16], n_cause[17], n_cause[18]);
