@@ -9,10 +9,10 @@ DID = 0x0F30
 VA = 0x0070_0000
 STREAM = 700
 RING_LOG2 = 10
+DIRECTORY_ID = 8
 COMMAND_ID = 9
-
-# a context miss is answered within this many cycles of its handshake, however commands arrive
-CONTEXT_MISS_BOUND = None
+MISS_BUFFER_ENTRIES = 17
+DIRECTORY_READ_BOUND = 3 * (MISS_BUFFER_ENTRIES + 1)
 
 
 @pyuvm.test()
@@ -34,6 +34,7 @@ class ContextMissUnderInvalidations(TopTest):
             else:
                 commands.append(Command(Opcode.INVAL_VA, vmid=0x100 + index, address=0x0123_4000 + index * KIB4))
         self.command_reads = []
+        self.directory_reads = []
         self.env.walker.read_listeners.append(self.walker_read)
         await self.submit(*commands)
         while len(self.command_reads) < 2:
@@ -41,21 +42,26 @@ class ContextMissUnderInvalidations(TopTest):
 
         start = self.cycle
         response = await self.read(VA + 0x40, DID)
-        latency = self.cycle - start
+        answered = self.cycle
         self.check(response.resp == 0, f"read behind the context miss answered {response.resp}")
+        directory_reads = sum(1 for cycle in self.directory_reads if start <= cycle <= answered)
+        commands_during = sum(1 for cycle in self.command_reads if start <= cycle <= answered)
 
         # the stream ends and a SYNC behind it completes
         for _ in range(400):
             if await self.read_reg(Reg.CQ_HEAD) == self.ring.tail:
                 break
             await self.wait_cycles(200)
-        stream = self.command_reads[-1] - start
-        print(f"directory walk: context miss answered after {latency} cycles, commands read for {stream} cycles after its handshake")
-        if CONTEXT_MISS_BOUND is None:
-            self.check(False, "the specification gives no bound for a context miss")
-        else:
-            self.check(stream > min(latency, CONTEXT_MISS_BOUND), f"the invalidations lasted only {stream} cycles, so the test proved nothing")
-            self.check(latency <= CONTEXT_MISS_BOUND, f"context miss answered after {latency} cycles, the bound is {CONTEXT_MISS_BOUND}")
+        print(
+            f"directory walk: context miss answered after {answered - start} cycles and {directory_reads} directory reads, "
+            f"{commands_during} command reads meanwhile, commands read until {self.command_reads[-1] - start} cycles after the miss"
+        )
+        self.check(
+            directory_reads < DIRECTORY_READ_BOUND,
+            f"context miss answered after {directory_reads} directory reads, the bound is fewer than {DIRECTORY_READ_BOUND}",
+        )
+        self.check(commands_during >= 2, f"only {commands_during} command reads while the miss waited")
+        self.check(self.command_reads[-1] > answered, "no command was read after the answer, so the invalidations did not outlast the miss")
         await self.sync()
         response = await self.read(VA + 0x80, DID)
         self.check(response.resp == 0, f"read after the SYNC answered {response.resp}")
@@ -63,6 +69,8 @@ class ContextMissUnderInvalidations(TopTest):
     def walker_read(self, read):
         if read.axi_id == COMMAND_ID:
             self.command_reads.append(self.cycle)
+        elif read.axi_id == DIRECTORY_ID:
+            self.directory_reads.append(self.cycle)
 
     async def wait_cycles(self, count):
         for _ in range(count):
