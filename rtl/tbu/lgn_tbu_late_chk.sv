@@ -20,6 +20,8 @@ module lgn_tbu_late_chk
     input logic [                  1:0]      late_pending,
     input logic [        TBL_IDX_W-1:0]      late_index      [2],
     input logic [                  1:0]      late_hit,
+    input logic [                  1:0]      late_fast,
+    input logic [        TBL_DEPTH-1:0]      issued,
     input logic                              flip,
     input logic [                  1:0]      table_load,
     input logic [        TBL_DEPTH-1:0]      chosen          [2],
@@ -51,6 +53,7 @@ module lgn_tbu_late_chk
 
   // states of the table, as lgn_tbu_order encodes them
   localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_ISSUED = 3'd3;
   localparam logic [2:0] OS_NEW = 3'd6;
 
   logic [TBL_DEPTH-1:0] table_new;
@@ -59,6 +62,16 @@ module lgn_tbu_late_chk
     for (int i = 0; i < TBL_DEPTH; i++) begin
       table_new[i] = table_valid[i] && (table_state[i] == OS_NEW);
       table_lookup_state[i] = table_state[i] == OS_LOOKUP;
+    end
+  end
+
+  // the entry a registered lookup named, one cycle on
+  logic [TBL_IDX_W-1:0] fast_index_q[2];
+  logic [1:0] issued_q_prev_index_ok;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      issued_q_prev_index_ok[ch] = issued[fast_index_q[ch]] &&
+          (table_state[fast_index_q[ch]] == OS_ISSUED);
     end
   end
 
@@ -73,19 +86,25 @@ module lgn_tbu_late_chk
     logic dropped_q;
     logic [TBL_IDX_W-1:0] dropped_index_q;
     always_ff @(posedge clk_i) begin
-      dropped_q <= late_pending[ch] && late_hit[ch] && flip;
+      fast_index_q[ch] <= late_index[ch];
+      dropped_q <= late_pending[ch] && late_hit[ch] && !late_fast[ch] && flip;
       dropped_index_q <= late_index[ch];
     end
 
     assert property (dropped_q |-> table_lookup_state[dropped_index_q])
     else $error("registered hit of channel %0d used across a flip", ch);
 
+    // an entry loaded downstream at its handshake is issued once its lookup is resolved
+    assert property (late_pending[ch] && late_fast[ch] |=> issued_q_prev_index_ok[ch])
+    else $error("channel %0d: an entry loaded at its handshake did not become issued", ch);
+
     // an entry whose lookup is not resolved never issues downstream
     assert property (table_load[ch] |-> ((chosen[ch] & table_new) == '0))
     else $error("channel %0d issued an entry before its registered lookup", ch);
 
-    // a same-ID transaction of the next cycle does not pass one whose lookup is not resolved
-    assert property (fast_load[ch] |-> ((same_id[ch] & table_new) == '0))
+    // a same-ID transaction of the next cycle does not pass one whose lookup is not resolved,
+    // unless that one went downstream at its handshake
+    assert property (fast_load[ch] |-> ((same_id[ch] & table_new & ~issued) == '0))
     else $error("channel %0d passed a same-ID transaction before its registered lookup", ch);
 
     // AR and AW allocate in the miss buffer only from their registered miss

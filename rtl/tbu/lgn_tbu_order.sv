@@ -4,10 +4,9 @@ module lgn_tbu_order
 #(
     parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
     parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
-    // derived: transaction table entries, their index, an epoch count, a miss-buffer index
+    // derived: transaction table entries, their index, a miss-buffer index
     localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
     localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
-    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1),
     localparam int unsigned SLOT_W        = (MB_DEPTH > 1) ? $clog2(MB_DEPTH) : 1
 ) (
     input logic clk_i,
@@ -115,6 +114,8 @@ module lgn_tbu_order
   held_t [TBL_DEPTH-1:0] held_view;
   logic [1:0] staged_q;
   logic [1:0] late_q;
+  logic [1:0] late_fast_q;
+  logic late_epoch_q;
   logic [TBL_IDX_W-1:0] staged_index_q[2];
   held_t staged_held_q[2];
   ax_t staged_ax_q[2];
@@ -122,11 +123,12 @@ module lgn_tbu_order
   ax_t [TBL_DEPTH-1:0] ax_view;
 
   logic current_epoch_q;
-  logic [TBL_COUNT_W-1:0] count_q[2];
   logic one_free_turn_q;
   logic prev_empty_q;
 
   vec_t issued;
+  // loaded downstream at its handshake, still new until its registered lookup next cycle
+  vec_t fast_late;
   vec_t term;
   vec_t passed;
   vec_t eligible;
@@ -134,7 +136,16 @@ module lgn_tbu_order
 
   always_comb begin
     for (int i = 0; i < TBL_DEPTH; i++) begin
-      issued[i] = valid_q[i] && (state_q[i] == OS_ISSUED);
+      fast_late[i] = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        fast_late[i] |= late_fast_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      issued[i] = valid_q[i] && ((state_q[i] == OS_ISSUED) || fast_late[i]);
       term[i]   = valid_q[i] && (state_q[i] == OS_TERM);
     end
   end
@@ -412,7 +423,9 @@ module lgn_tbu_order
   order_state_e late_state[2];
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      if (late_hit_i[ch]) begin
+      if (late_fast_q[ch]) begin
+        late_state[ch] = OS_ISSUED;
+      end else if (late_hit_i[ch]) begin
         late_state[ch] = flip ? OS_LOOKUP : OS_READY;
       end else if (late_match_i[ch] || late_gnt_i[ch]) begin
         late_state[ch] = OS_WAIT;
@@ -424,7 +437,7 @@ module lgn_tbu_order
 
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      new_state[ch] = fast_load[ch] ? OS_ISSUED : OS_NEW;
+      new_state[ch] = OS_NEW;
     end
   end
 
@@ -495,60 +508,34 @@ module lgn_tbu_order
     end
   end
 
-  // Epoch counts. At most one read and one write complete in a cycle, the oldest of their ID.
-  // The issues of a cycle are added in the next one, because they follow the hit at the
-  // handshake, and until then they are held apart in the pending counts.
-  logic [TBL_COUNT_W-1:0] count_d[2];
-  logic epoch_d;
-  logic [1:0] r_done_epoch;
-  logic [1:0] b_done_epoch;
-  logic [TBL_COUNT_W-1:0] count_left[2];
-  logic [1:0] pending_q[2];
-  logic [1:0] pending_d[2];
-  logic prev_empty_d;
-  always_comb begin
-    epoch_d = current_epoch_q ^ flip;
-    for (int e = 0; e < 2; e++) begin
-      r_done_epoch[e] = |(r_done & (e[0] ? epoch_q : ~epoch_q));
-      b_done_epoch[e] = |(b_done & (e[0] ? epoch_q : ~epoch_q));
-      count_left[e] = count_q[e] + TBL_COUNT_W'(pending_q[e]) - TBL_COUNT_W'(r_done_epoch[e]) -
-          TBL_COUNT_W'(b_done_epoch[e]);
-      count_d[e] = count_left[e];
-      pending_d[e] = '0;
-      if (current_epoch_q == e[0]) begin
-        pending_d[e] = 2'(dn_load_o[0]) + 2'(dn_load_o[1]);
-      end
-    end
+  // epoch counts of the bound transactions
+  lgn_tbu_order_epoch #(
+      .TBL_DEPTH(TBL_DEPTH)
+  ) u_epoch (
+      .clk_i,
+      .rst_ni,
+      .flip_i        (flip),
+      .table_load_i  (table_load),
+      .new_fire_i    (new_fire_i),
+      .late_fast_i   (late_fast_q),
+      .late_epoch_i  (late_epoch_q),
+      .r_done_i      (r_done),
+      .b_done_i      (b_done),
+      .epoch_i       (epoch_q),
+      .epoch_o       (current_epoch_q),
+      .prev_empty_o  (prev_empty_q)
+  );
 
-    // after a flip the previous epoch is the one that took this cycle's issues
-    if (flip) begin
-      prev_empty_d = (dn_load_o == '0) && (count_left[current_epoch_q] == '0);
-    end else begin
-      prev_empty_d = count_left[!current_epoch_q] == '0;
-    end
-  end
+  assign prev_epoch_empty_o = prev_empty_q;
 
+  // AR and AW take the last free entry in turn
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      current_epoch_q <= 1'b0;
-      count_q[0] <= '0;
-      count_q[1] <= '0;
-      pending_q[0] <= '0;
-      pending_q[1] <= '0;
-      prev_empty_q <= 1'b1;
       one_free_turn_q <= 1'b0;
     end else begin
-      current_epoch_q <= epoch_d;
-      count_q[0] <= count_d[0];
-      count_q[1] <= count_d[1];
-      pending_q[0] <= pending_d[0];
-      pending_q[1] <= pending_d[1];
-      prev_empty_q <= prev_empty_d;
       one_free_turn_q <= !one_free_turn_q;
     end
   end
-
-  assign prev_epoch_empty_o = prev_empty_q;
 
   // control state of the entries
   always_ff @(posedge clk_i) begin
@@ -635,13 +622,16 @@ module lgn_tbu_order
     if (!rst_ni) begin
       staged_q <= '0;
       late_q   <= '0;
+      late_fast_q <= '0;
     end else begin
       staged_q <= new_fire_i;
-      late_q   <= new_fire_i & ~fast_load;
+      late_q   <= new_fire_i;
+      late_fast_q <= fast_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    late_epoch_q <= current_epoch_q;
     for (int ch = 0; ch < 2; ch++) begin
       staged_index_q[ch] <= new_index_o[ch];
       staged_held_q[ch]  <= new_held_i[ch];
