@@ -2216,9 +2216,11 @@ figure next to its limit.
 An idle cycle of a trace is one in which no upstream transaction, APB
 transfer, command or fault record is outstanding.
 
-The main-TLB hit latency is budgeted at 6 cycles for a lookup that
-meets no other request at the arbiter, and 8 when it needs a second
-probe. When four ports miss in the same cycle, arbitration adds up to
-three cycles to the last of them, for 9, or 11 when that request also
-needs a second probe. The last case exceeds the target of ten, and the
-latency test measures and reports it.
+The main-TLB hit latency is budgeted at 7 cycles for a lookup that
+meets no other request at the arbiter, and 9 when it needs a second
+probe: the TBU sends its request one cycle after the handshake from a
+registered copy of its micro-TLB lookup, and the request leaves the
+next cycle. When four ports miss in the same cycle, arbitration adds up
+to three cycles to the last of them, for 10, or 12 when that request
+also needs a second probe. The last case exceeds the target of ten, and
+the latency test measures and reports it.

@@ -45,8 +45,9 @@ Units
      - Upstream slave and downstream master of one port: micro-TLB,
        same-page filters, next-page prefetch, miss buffer, per-ID and
        AW ordering, local error responses, epoch counts.
-     - 32-entry fully associative micro-TLB, 16-entry miss buffer,
-       tracker for 32 downstream transactions.
+     - 32-entry fully associative micro-TLB with four context slots,
+       16-entry miss buffer, tracker for 32 downstream transactions.
+       The three sizes are parameters of the unit.
    * - ``lgn_xreq_arb``
      - Grants one translation request per cycle among the ports that
        hold a credit, and routes responses and markers back to each port
@@ -104,7 +105,27 @@ Translation buffer unit
 
 The TBU compares every AR and AW against its micro-TLB in the
 handshake cycle and loads the downstream address register on a hit.
-The compare is the only logic between the upstream address and a flop.
+The compare, the physical address of the hit and the load of the
+downstream register are the only logic between the upstream address
+and a flop. Everything else that follows the lookup takes a registered
+copy of it one cycle later: the miss-buffer match and allocation, the
+table state of a transaction that was not loaded downstream, the
+filter loads, the prefetch trigger, the epoch count of a transaction
+loaded at its handshake and the event counts. Until then the table
+entry is new, which no other logic reads but the same-ID check that
+keeps a later transaction behind it. A flip marker in that cycle drops
+a hit that the registered copy would make ready, as it drops ready
+entries, because an invalidation marker of the handshake cycle may not
+have removed the entry before the compare.
+
+The micro-TLB keeps the {device ID, process ID} of up to four contexts
+in slots, and each entry names its slot by one bit, so a lookup
+compares its context once per slot and each entry compares its page
+number and one slot bit. A fill takes the slot of its context or a
+free one; while at most one slot is free, the entries of a used slot
+are dropped in turn, so a fill never waits and a free slot is always
+there.
+
 Each channel also keeps its last translation as a same-page filter, so
 a master that stays in one page costs no micro-TLB compare at all. When
 the filter moves to a new page it sends a prefetch for the page one or
@@ -303,24 +324,26 @@ lookup that meets no other request at the arbiter:
    * - Cycle
      - Step
    * - 0
-     - AR handshake, micro-TLB miss, miss-buffer entry written.
+     - AR handshake, micro-TLB miss.
    * - 1
-     - Request presented to the arbiter.
+     - Registered lookup, miss-buffer entry written.
    * - 2
-     - Grant, context stage, context cache compared.
+     - Request presented to the arbiter.
    * - 3
-     - Predicted set index at the SRAMs.
+     - Grant, context stage, context cache compared.
    * - 4
-     - SRAM data, tag compare, superpage compare.
+     - Predicted set index at the SRAMs.
    * - 5
-     - Response in the router register.
+     - SRAM data, tag compare, superpage compare.
    * - 6
+     - Response in the router register.
+   * - 7
      - Downstream ARVALID, the TBU's address register loaded straight
        from the router register.
 
-A second probe adds two cycles, for 8. Four ports that miss in the
+A second probe adds two cycles, for 9. Four ports that miss in the
 same cycle add up to three cycles of arbitration to the last of them.
-The combination of both reaches 11 cycles, one over the target, and
+The combination of both reaches 12 cycles, two over the target, and
 is measured by the latency test. Queued fills add nothing, because
 lookups and second probes take the SRAM first.
 
@@ -362,6 +385,7 @@ Timing
 ~~~~~~
 
 Every top-level output except ``qactive_o`` comes from a flop. An
-upstream address passes only the micro-TLB compare before a flop. No
+upstream address passes only the micro-TLB compare and the load of the
+downstream address register before a flop. No
 path holds more than one SRAM access, one 4-way tag compare or one
 64-bit add.
