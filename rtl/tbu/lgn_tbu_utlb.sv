@@ -266,7 +266,7 @@ module lgn_tbu_utlb
   logic flush;
   always_comb begin
     ctx_tag_t fill_ctx;
-    int unsigned free_count;
+    logic [SLOT_IDX_W:0] free_count;
     fill_ctx = ctx_of(fill_i.tag.did, fill_i.tag.pid);
     free_count = 0;
     for (int s = 0; s < CTX_SLOTS; s++) begin
@@ -276,7 +276,7 @@ module lgn_tbu_utlb
       end
       fill_ctx_eq[s] = (ctx_q[s] == fill_ctx);
       fill_ctx_hit[s] = slot_used[s] && fill_ctx_eq[s];
-      free_count += int'(!slot_used[s]);
+      free_count = free_count + (SLOT_IDX_W + 1)'(!slot_used[s]);
     end
     first_free = '0;
     for (int s = CTX_SLOTS - 1; s >= 0; s--) begin
@@ -297,7 +297,7 @@ module lgn_tbu_utlb
         flush_slot[slot] = 1'b1;
       end
     end
-    flush = (free_count <= 1);
+    flush = (free_count <= (SLOT_IDX_W + 1)'(1));
   end
 
   logic [UTLB_ENTRIES-1:0] flush_hit;
