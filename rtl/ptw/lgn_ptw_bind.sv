@@ -53,5 +53,9 @@ bind lgn_ptw lgn_ptw_cover u_cover (
     .rst_ni(rst_ni),
     .table_guest_fault(rsp_out.valid && rsp_out.ready && rsp_out.data.s1_table &&
                        rsp_out.data.cause == lgn_pkg::CAUSE_GUEST_PAGE_FAULT),
-    .update_error(mem_wr.rsp_valid && mem_wr.rsp_err)
+    .update_error(mem_wr.rsp_valid && mem_wr.rsp_err),
+    .s1_misaligned(pte_valid && !pte_err && !u_step.stage2 && !u_step.format_fault &&
+                   u_step.misaligned),
+    .s2_misaligned(pte_valid && !pte_err && u_step.stage2 && !u_step.format_fault &&
+                   u_step.misaligned)
 );
