@@ -229,10 +229,26 @@ module lgn_ptw_tb #(
   // request driver
   int push_percent = 100;
 
+  // a port's miss-buffer slot holds one request at a time, so a request waits while its port
+  // and slot are in use, and at most one request per slot is past the main TLB
+  localparam int unsigned PUSH_LIMIT = (WALK_QUEUE_DEPTH < NUM_PORTS * MB_DEPTH) ?
+      WALK_QUEUE_DEPTH : NUM_PORTS * MB_DEPTH;
+
+  function automatic bit slot_in_use(walk_req_t request);
+    foreach (pending[id]) begin
+      if (pending[id].request.req.port == request.req.port &&
+          pending[id].request.req.req.slot == request.req.req.slot) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   always @(negedge clk) begin
     walk.valid <= 1'b0;
-    // the credits upstream keep at most WALK_QUEUE_DEPTH requests past the main TLB
-    if (rst_n && send_queue.size() != 0 && pending.size() < WALK_QUEUE_DEPTH && $urandom_range(
+    if (rst_n && send_queue.size() != 0 && pending.size() < PUSH_LIMIT && !slot_in_use(
+            send_queue[0]
+        ) && $urandom_range(
             99
         ) < push_percent) begin
       walk.valid <= 1'b1;
