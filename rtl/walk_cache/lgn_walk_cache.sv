@@ -10,6 +10,16 @@ module lgn_walk_cache
     output logic            busy_o
 );
 
+  // the replacement pointers wrap at a power of two
+  if (WC_ENTRIES < 2 || WC_ENTRIES > lgn_pkg::WC_ENTRIES || (WC_ENTRIES & (WC_ENTRIES - 1)) != 0)
+  begin : g_bad_entries
+    $error(
+        "lgn_walk_cache: WC_ENTRIES %0d is not a power of two from 2 to %0d",
+        WC_ENTRIES,
+        lgn_pkg::WC_ENTRIES
+    );
+  end
+
   localparam int unsigned LEVEL_W = 2;
   localparam int unsigned ENTRY_W = $clog2(WC_ENTRIES);
   localparam int unsigned INDEX_W = 9;
@@ -259,21 +269,27 @@ module lgn_walk_cache
   logic [ENTRY_W-1:0] s2_pointer;
   logic [ENTRY_W-1:0] page_pointer;
 
-  lgn_walk_cache_victim u_s1_victim (
+  lgn_walk_cache_victim #(
+      .WC_ENTRIES(WC_ENTRIES)
+  ) u_s1_victim (
       .valid_i  (s1_valid),
       .same_i   (s1_same),
       .pointer_i(s1_pointer),
       .victim_o (s1_victim)
   );
 
-  lgn_walk_cache_victim u_s2_victim (
+  lgn_walk_cache_victim #(
+      .WC_ENTRIES(WC_ENTRIES)
+  ) u_s2_victim (
       .valid_i  (s2_valid),
       .same_i   (s2_same),
       .pointer_i(s2_pointer),
       .victim_o (s2_victim)
   );
 
-  lgn_walk_cache_victim u_page_victim (
+  lgn_walk_cache_victim #(
+      .WC_ENTRIES(WC_ENTRIES)
+  ) u_page_victim (
       .valid_i  (page_valid),
       .same_i   (page_same),
       .pointer_i(page_pointer),

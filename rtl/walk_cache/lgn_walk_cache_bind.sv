@@ -1,4 +1,6 @@
-bind lgn_walk_cache lgn_walk_cache_chk u_walk_cache_chk (
+bind lgn_walk_cache lgn_walk_cache_chk #(
+    .WC_ENTRIES(WC_ENTRIES)
+) u_walk_cache_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .lookup_valid(wc.lookup_valid),

@@ -1,6 +1,8 @@
 module lgn_walk_cache_chk
   import lgn_pkg::*;
-(
+#(
+    parameter int unsigned WC_ENTRIES = lgn_pkg::WC_ENTRIES
+) (
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          lookup_valid,

@@ -1,6 +1,7 @@
 module lgn_walk_cache_victim
   import lgn_pkg::*;
 #(
+    parameter int unsigned WC_ENTRIES = lgn_pkg::WC_ENTRIES,
     parameter int unsigned ENTRY_W = $clog2(WC_ENTRIES)
 ) (
     input  logic [WC_ENTRIES-1:0] valid_i,
