@@ -198,6 +198,11 @@ task automatic test_faults();
   map_page(s2, vpn, 0, 1, 0, LEAF_RW & ~PTE_W);
   send(make_request(s2, vpn, 1, 0, 0));
 
+  // stage 2 alone: misaligned 2 MiB leaf
+  vpn = 64'h9 << 18;
+  s2_map(s2, vpn, alloc_data(1) + 1, 1, LEAF_RW);
+  send(make_request(s2, vpn, 0, 0, 0));
+
   // nested: table page, final guest page, out of range
   nested = new_ctx(MODE_NESTED, 1, 1, 0);
   vpn = 64'h11 << 18;
