@@ -12,12 +12,16 @@ module lgn_sram_sp #(
 );
 
 `ifdef LGN_ASAP7_MACROS
-  if (DEPTH == 256 && WIDTH == 128) begin : g_macro_256x128
+  localparam int unsigned MACRO_DEPTH = 256;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+
+  // a shallower array takes the low rows of the macro, the upper address bits are tied low
+  if (DEPTH <= MACRO_DEPTH && WIDTH == 128) begin : g_macro_256x128
     fakeram_256x128 u_macro (
         .clk   (clk_i),
         .ce_in (ce_i),
         .we_in (we_i),
-        .addr_in(addr_i),
+        .addr_in(MACRO_ADDR_W'(addr_i)),
         .wd_in (wdata_i),
         .rd_out(rdata_o)
     );

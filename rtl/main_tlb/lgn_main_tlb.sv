@@ -20,6 +20,42 @@ module lgn_main_tlb
     output logic                  busy_o
 );
 
+  localparam int unsigned TLB_SET_W = $clog2(TLB_SETS);
+  localparam int unsigned SP_COUNT_W = $clog2(SP_ENTRIES + 1);
+  localparam int unsigned FILL_COUNT_W = $clog2(TLB_FILLQ_DEPTH + 3);
+
+  // a reduced superpage array pins at most half of its entries, so a fill always finds a victim
+  localparam int unsigned SP_HALF = SP_ENTRIES / 2;
+  localparam int unsigned SP_PIN_LIMIT = (SP_HALF < SP_PIN_MAX) ? SP_HALF : SP_PIN_MAX;
+
+  // unit sizes are never above the package values, whose widths the shared formats keep
+  if (TLB_SETS < 2 || TLB_SETS > lgn_pkg::TLB_SETS || (TLB_SETS & (TLB_SETS - 1)) != 0)
+  begin : g_bad_sets
+    $error(
+        "lgn_main_tlb: TLB_SETS %0d is not a power of two from 2 to %0d",
+        TLB_SETS,
+        lgn_pkg::TLB_SETS
+    );
+  end
+  if (SP_ENTRIES < 4 || SP_ENTRIES > lgn_pkg::SP_ENTRIES) begin : g_bad_superpages
+    $error("lgn_main_tlb: SP_ENTRIES %0d is not from 4 to %0d", SP_ENTRIES, lgn_pkg::SP_ENTRIES);
+  end
+  if (TLB_FILLQ_DEPTH < 2 || TLB_FILLQ_DEPTH > lgn_pkg::TLB_FILLQ_DEPTH) begin : g_bad_fill_queue
+    $error(
+        "lgn_main_tlb: TLB_FILLQ_DEPTH %0d is not from 2 to %0d",
+        TLB_FILLQ_DEPTH,
+        lgn_pkg::TLB_FILLQ_DEPTH
+    );
+  end
+
+  typedef logic [TLB_SET_W-1:0] set_idx_t;
+
+  // fill queue slot, the set found on arrival
+  typedef struct packed {
+    set_idx_t   set;
+    tlb_entry_t entry;
+  } fill_slot_t;
+
   // incoming op
   pipe_op_t in_op;
   logic in_inval;
@@ -52,7 +88,7 @@ module lgn_main_tlb
     end
   end
 
-  assign in_set = set_index(in_op.req.req.vpn[2*TLB_SET_W-1:0], in_size);
+  assign in_set = TLB_SET_W'(set_index(in_op.req.req.vpn[$bits(index_vpn_t)-1:0], in_size));
 
   // compare stage, second-probe slots and queues
   logic s4_valid_q;
@@ -75,7 +111,6 @@ module lgn_main_tlb
   logic rsp_full;
   logic [RSP_COUNT_W-1:0] rsp_count;
   logic fill_empty;
-  logic fill_full;
   logic [FILL_COUNT_W-1:0] fill_count;
   fill_slot_t fill_head;
   set_idx_t fill_set;
@@ -91,8 +126,10 @@ module lgn_main_tlb
   inval_key_t s4_inval_key;
 
   assign inval_now = s4_valid_q && (s4_op_q.kind == POP_INVAL);
-  assign probe_set = set_index(probe_op_q[0].req.req.vpn[2*TLB_SET_W-1:0], probe_size_q[0]);
-  assign fill_set  = fill_head.set;
+  assign probe_set = TLB_SET_W'(set_index(
+      probe_op_q[0].req.req.vpn[$bits(index_vpn_t)-1:0], probe_size_q[0]
+  ));
+  assign fill_set = fill_head.set;
 
   // array slot, one user a cycle
   logic fill_due;
@@ -147,8 +184,7 @@ module lgn_main_tlb
   logic [TLB_WAYS-1:0] way_valid;
   logic [TLB_WAYS-1:0] way_pinned;
   logic scan_compare;
-  set_idx_t scan_compare_set;
-  logic [TLB_WAYS-1:0] scan_valid;
+  set_idx_t unused_scan_compare_set;
   logic [TLB_WAYS-1:0] scan_clear;
   logic set_touch;
   logic set_pin;
@@ -157,29 +193,28 @@ module lgn_main_tlb
 
   assign clear_all = inval_now && (s4_op_q.inval.scope == INV_ALL);
 
-  lgn_main_tlb_sets u_sets (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (array_read),
-      .read_set_i     (array_read_set),
-      .read_data_o    (way_data),
-      .fill_i         (fill_go),
-      .fill_set_i     (fill_set),
-      .fill_entry_i   (fill_head.entry),
-      .lookup_set_i   (s4_set_q),
-      .lookup_valid_o (way_valid),
-      .lookup_pinned_o(way_pinned),
-      .scan_set_i     (scan_compare_set),
-      .scan_valid_o   (scan_valid),
-      .any_pinned_o   (any_pinned),
-      .touch_i        (set_touch),
-      .touch_way_i    (set_way),
-      .pin_i          (set_pin),
-      .pin_way_i      (set_way),
-      .clear_i        (scan_compare),
-      .clear_set_i    (scan_compare_set),
-      .clear_ways_i   (scan_clear),
-      .clear_all_i    (clear_all)
+  // the compare stage and the scan compare both look at the set read in the cycle before
+  lgn_main_tlb_sets #(
+      .TLB_SETS(TLB_SETS)
+  ) u_sets (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .read_i       (array_read),
+      .read_set_i   (array_read_set),
+      .read_data_o  (way_data),
+      .read_valid_o (way_valid),
+      .read_pinned_o(way_pinned),
+      .fill_i       (fill_go),
+      .fill_set_i   (fill_set),
+      .fill_entry_i (fill_head.entry),
+      .touch_i      (set_touch),
+      .touch_way_i  (set_way),
+      .pin_i        (set_pin),
+      .pin_way_i    (set_way),
+      .clear_i      (scan_compare),
+      .clear_ways_i (scan_clear),
+      .clear_all_i  (clear_all),
+      .any_pinned_o (any_pinned)
   );
 
   // compare stage
@@ -281,7 +316,7 @@ module lgn_main_tlb
       pin_limit   = !pin_already && (way_pinned_count >= WAY_COUNT_W'(TLB_PIN_WAYS_MAX));
     end else begin
       pin_already = sp_pinned;
-      pin_limit   = !pin_already && (sp_pinned_count >= SP_COUNT_W'(SP_PIN_MAX));
+      pin_limit   = !pin_already && (sp_pinned_count >= SP_COUNT_W'(SP_PIN_LIMIT));
     end
   end
 
@@ -299,7 +334,9 @@ module lgn_main_tlb
   assign fill_small = (fill_data.entry.size == PAGE_4K) || (fill_data.entry.size == PAGE_2M);
   assign sp_fill = fill_arrive && !fill_small;
 
-  lgn_main_tlb_superpage u_superpage (
+  lgn_main_tlb_superpage #(
+      .SP_ENTRIES(SP_ENTRIES)
+  ) u_superpage (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .key_i         (s4_key),
@@ -498,30 +535,46 @@ module lgn_main_tlb
     probe_size_q <= probe_size_next;
   end
 
-  // fill queue, one spare slot because the common FIFO refuses a push while full even when it pops
-  logic fill_push;
+  // fill queue
   logic split_q;
-
+  entry_tag_t fill_tag;
   fill_slot_t fill_slot;
 
-  assign fill_push = fill_arrive && fill_small && !fill_full;
-  assign fill_slot.set = set_index(fill_data.entry.vpn[2*TLB_SET_W-1:0], fill_data.entry.size);
+  assign fill_tag = '{
+          kind: fill_data.entry.kind,
+          vmid: fill_data.entry.vmid,
+          asid: fill_data.entry.asid,
+          is_global: fill_data.entry.is_global,
+          size: fill_data.entry.size,
+          vpn: fill_data.entry.vpn
+      };
+
+  assign fill_slot.set = TLB_SET_W'(set_index(
+      fill_data.entry.vpn[$bits(index_vpn_t)-1:0], fill_data.entry.size
+  ));
   assign fill_slot.entry = fill_data.entry;
 
-  lgn_fifo #(
-      .DEPTH(FILL_SLOTS),
-      .T    (fill_slot_t)
+  lgn_main_tlb_fill_queue #(
+      .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH),
+      .T              (fill_slot_t)
   ) u_fill_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (inval_now),
-      .push_i     (fill_push),
-      .push_data_i(fill_slot),
-      .full_o     (fill_full),
-      .pop_i      (fill_go),
-      .pop_data_o (fill_head),
-      .empty_o    (fill_empty),
-      .count_o    (fill_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (inval_now),
+      .pin_walk_i  (to_walk && s4_pin),
+      .pin_key_i   (s4_key),
+      .pin_access_i(s4_op_q.req.req.access),
+      .pin_sum_i   (s4_op_q.ctx.sum),
+      .pin_back_i  (s4_valid_q && s4_pin),
+      .arrive_i    (fill_arrive && fill_small),
+      .tag_i       (fill_tag),
+      .perm_i      (fill_data.entry.perm),
+      .dirty_i     (fill_data.entry.dirty),
+      .slot_i      (fill_slot),
+      .pop_i       (fill_go),
+      .head_o      (fill_head),
+      .empty_o     (fill_empty),
+      .count_o     (fill_count)
   );
 
   // split nested entries since the last full clear
@@ -543,7 +596,9 @@ module lgn_main_tlb
 
   assign marker_done = rsp_out.valid && rsp_out.ready && (rsp_data.kind == CRSP_INVAL);
 
-  lgn_main_tlb_inval u_inval (
+  lgn_main_tlb_inval #(
+      .TLB_SETS(TLB_SETS)
+  ) u_inval (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .accept_i       (op_fire && in_inval),
@@ -558,9 +613,9 @@ module lgn_main_tlb
       .step_set_o     (step_set),
       .step_grant_i   (scan_go),
       .compare_o      (scan_compare),
-      .compare_set_o  (scan_compare_set),
+      .compare_set_o  (unused_scan_compare_set),
       .compare_data_i (way_data),
-      .compare_valid_i(scan_valid),
+      .compare_valid_i(way_valid),
       .clear_ways_o   (scan_clear),
       .busy_o         (inval_busy),
       .done_o         (inval_done)
@@ -587,7 +642,8 @@ module lgn_main_tlb
   assign guess_new = hit && s4_second_q;
   assign guess.idx = s4_op_q.pred.idx;
   assign guess.first_2m = (s4_size_q == PAGE_2M);
-  assign sticky = fill_push;
+  // a dropped fill still sets its size's bit, because the walk after its next miss fills the page
+  assign sticky = fill_arrive && fill_small;
 
   // guesses leave in order, alone or with the sticky bit of their own context
   always_comb begin

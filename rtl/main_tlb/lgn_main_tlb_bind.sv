@@ -1,4 +1,10 @@
-bind lgn_main_tlb lgn_main_tlb_chk u_chk (
+bind lgn_main_tlb lgn_main_tlb_chk #(
+    .TLB_SET_W      (TLB_SET_W),
+    .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH),
+    .SP_PIN_LIMIT   (SP_PIN_LIMIT),
+    .SP_COUNT_W     (SP_COUNT_W),
+    .FILL_COUNT_W   (FILL_COUNT_W)
+) u_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .rsp_valid       (rsp_out.valid),
@@ -10,6 +16,7 @@ bind lgn_main_tlb lgn_main_tlb_chk u_chk (
     .op_read         (op_read),
     .scan_go         (scan_go),
     .fill_go         (fill_go),
+    .fill_set        (fill_set),
     .step_request    (step_request),
     .step_forced     (step_forced),
     .fill_forced     (fill_forced),
@@ -19,10 +26,20 @@ bind lgn_main_tlb lgn_main_tlb_chk u_chk (
     .way_pinned_count(way_pinned_count),
     .sp_pin          (sp_pin),
     .sp_pinned_count (sp_pinned_count),
+    .array_read      (array_read),
+    .array_read_set  (array_read_set),
+    .s4_read         (s4_read_q),
+    .s4_set          (s4_set_q),
+    .scan_compare    (scan_compare),
+    .scan_compare_set(unused_scan_compare_set),
     .fill_arrive     (fill_arrive),
     .fill_small      (fill_small),
-    .fill_full       (fill_full),
+    .fill_full       (u_fill_queue.unused_full),
     .fill_count      (fill_count),
+    .fill_push       (u_fill_queue.push),
+    .pin_fill        (u_fill_queue.pin_fill),
+    .sp_fill         (sp_fill),
+    .sp_victim       (u_superpage.grant_valid),
     .rsp_push        (rsp_push),
     .rsp_full        (rsp_full),
     .rsp_held        (!rsp_empty),
@@ -42,12 +59,28 @@ bind lgn_main_tlb lgn_main_tlb_chk u_chk (
 
 bind lgn_main_tlb_inval lgn_main_tlb_inval_reset_chk u_reset_chk (.*);
 
-bind lgn_main_tlb lgn_main_tlb_cover u_cover (
+bind lgn_main_tlb lgn_main_tlb_cover #(
+    .TLB_SETS(TLB_SETS)
+) u_cover (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .inval_valid(inval_out.valid),
     .fill_valid(fill_in.valid),
     .fill_waiting(fill_count != '0),
-    .pin_limit   (rsp_out.valid && rsp_out.ready && rsp_out.data.req.pin &&
-                  rsp_out.data.status == lgn_pkg::XS_PIN_LIMIT)
+    .pin_limit     (rsp_out.valid && rsp_out.ready && rsp_out.data.req.pin &&
+                    rsp_out.data.status == lgn_pkg::XS_PIN_LIMIT),
+    .fill_drop(fill_arrive && fill_small && !u_fill_queue.push),
+    .set_hit(set_touch),
+    .hit_set(s4_set_q),
+    .hit_vmid(s4_op_q.ctx.vmid),
+    .hit_pid(s4_op_q.req.req.pid),
+    .walk_valid(walk_out.valid),
+    .walk_ctx_idx(walk_out.data.ctx_idx),
+    .walk_pid(walk_out.data.req.req.pid),
+    .fill_push(u_fill_queue.push),
+    .fill_set(fill_slot.set),
+    .fill_vmid(fill_data.entry.vmid),
+    .fill_ctx_idx(fill_data.ctx_idx),
+    .clear_all(clear_all),
+    .any_pinned_now(u_sets.pin_count_q != '0 || sp_pinned_count != '0)
 );

@@ -1,7 +1,13 @@
 module lgn_main_tlb_chk
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
-(
+#(
+    parameter int unsigned TLB_SET_W = lgn_pkg::TLB_SET_W,
+    parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH,
+    parameter int unsigned SP_PIN_LIMIT = SP_PIN_MAX,
+    parameter int unsigned SP_COUNT_W = $clog2(lgn_pkg::SP_ENTRIES + 1),
+    parameter int unsigned FILL_COUNT_W = $clog2(TLB_FILLQ_DEPTH + 3)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -15,6 +21,7 @@ module lgn_main_tlb_chk
     input logic op_read,
     input logic scan_go,
     input logic fill_go,
+    input logic [TLB_SET_W-1:0] fill_set,
     input logic step_request,
     input logic step_forced,
     input logic fill_forced,
@@ -26,10 +33,21 @@ module lgn_main_tlb_chk
     input logic sp_pin,
     input logic [SP_COUNT_W-1:0] sp_pinned_count,
 
+    input logic array_read,
+    input logic [TLB_SET_W-1:0] array_read_set,
+    input logic s4_read,
+    input logic [TLB_SET_W-1:0] s4_set,
+    input logic scan_compare,
+    input logic [TLB_SET_W-1:0] scan_compare_set,
+
     input logic fill_arrive,
     input logic fill_small,
     input logic fill_full,
     input logic [FILL_COUNT_W-1:0] fill_count,
+    input logic fill_push,
+    input logic pin_fill,
+    input logic sp_fill,
+    input logic sp_victim,
     input logic rsp_push,
     input logic rsp_full,
     input logic rsp_held,
@@ -71,35 +89,69 @@ module lgn_main_tlb_chk
   assert property (fill_forced |-> fill_go)
   else $error("forced fill did not get the array");
 
+  scan_not_twice_a :
+  assert property (step_forced |=> !step_forced)
+  else $error("scan step forced in two cycles in a row");
+
   scan_starved_a :
   assert property ((step_request && !scan_go) [* (SCAN_MIN_PERIOD - 1)] |=> scan_go)
   else $error("scan went a fourth cycle without the array");
+
+  // the compare stages see the set read in the cycle before
+  lookup_set_a :
+  assert property (s4_valid && s4_read |-> $past(array_read) && s4_set == $past(array_read_set))
+  else $error("compare stage holds a set that was not read");
+
+  scan_set_a :
+  assert property (scan_compare |-> $past(array_read) && scan_compare_set == $past(array_read_set))
+  else $error("scan compare of a set that was not read");
 
   // pinning
   fill_not_pinned_a :
   assert property (fill_go |-> !fill_set_pinned[fill_way])
   else $error("fill chose a pinned way");
 
+  // the sets count pinned ways only from PINs and scan clears
+  pin_alone_a :
+  assert property (set_pin |-> !scan_compare && !(fill_go && fill_set == s4_set))
+  else $error("PIN beside a scan clear or a fill of its set");
+
   set_pin_limit_a :
   assert property (set_pin |-> way_pinned_count < WAY_COUNT_W'(TLB_PIN_WAYS_MAX))
   else $error("third pinned way in a set");
 
   sp_pin_limit_a :
-  assert property (sp_pin |-> sp_pinned_count < SP_COUNT_W'(SP_PIN_MAX))
+  assert property (sp_pin |-> sp_pinned_count < SP_COUNT_W'(SP_PIN_LIMIT))
   else $error("superpage pin beyond the limit");
 
   sp_pin_count_a :
-  assert property (sp_pinned_count <= SP_COUNT_W'(SP_PIN_MAX))
+  assert property (sp_pinned_count <= SP_COUNT_W'(SP_PIN_LIMIT))
   else $error("too many pinned superpage entries");
 
-  // queues
-  fill_queue_room_a :
-  assert property (fill_arrive && fill_small |-> !fill_full)
-  else $error("fill queue overflow");
+  // fills: a drop is legal, but never of the fill that serves a waiting PIN
+  pin_fill_kept_a :
+  assert property (fill_arrive && fill_small && pin_fill |-> fill_push)
+  else $error("fill of a waiting PIN dropped");
+
+  sp_fill_kept_a :
+  assert property (sp_fill |-> sp_victim)
+  else $error("superpage fill found no victim");
 
   fill_queue_depth_a :
-  assert property (fill_count <= FILL_COUNT_W'(TLB_FILLQ_DEPTH))
+  assert property (fill_push && !pin_fill |=> fill_count <= FILL_COUNT_W'(TLB_FILLQ_DEPTH))
   else $error("fill queue holds more than its depth");
+
+  fill_queue_spare_a :
+  assert property (fill_count > FILL_COUNT_W'(TLB_FILLQ_DEPTH) |-> fill_go || inval_strobe)
+  else $error("fill queue past its depth without a write");
+
+  fill_queue_max_a :
+  assert property (fill_count <= FILL_COUNT_W'(TLB_FILLQ_DEPTH + 1))
+  else $error("fill queue past its spare entry");
+
+  fill_queue_room_a :
+  assert property (!fill_full)
+  else $error("fill queue spare slots used up");
 
   rsp_buffer_room_a :
   assert property (rsp_push |-> !rsp_full)

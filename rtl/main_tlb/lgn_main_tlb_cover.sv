@@ -1,10 +1,33 @@
-module lgn_main_tlb_cover (
+module lgn_main_tlb_cover
+  import lgn_pkg::*;
+#(
+    parameter int unsigned TLB_SETS  = lgn_pkg::TLB_SETS,
+    parameter int unsigned TLB_SET_W = $clog2(TLB_SETS)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic inval_valid,
     input logic fill_valid,
     input logic fill_waiting,
-    input logic pin_limit
+    input logic pin_limit,
+    input logic fill_drop,
+
+    // set hits and queued fills, with the guest and process of each
+    input logic                 set_hit,
+    input logic [TLB_SET_W-1:0] hit_set,
+    input logic [   VMID_W-1:0] hit_vmid,
+    input logic [    PID_W-1:0] hit_pid,
+    input logic                 walk_valid,
+    input logic [CTX_IDX_W-1:0] walk_ctx_idx,
+    input logic [    PID_W-1:0] walk_pid,
+    input logic                 fill_push,
+    input logic [TLB_SET_W-1:0] fill_set,
+    input logic [   VMID_W-1:0] fill_vmid,
+    input logic [CTX_IDX_W-1:0] fill_ctx_idx,
+
+    // full clear while some entry is pinned
+    input logic clear_all,
+    input logic any_pinned_now
 );
 
   // an invalidation passes while a walk result arrives or waits to be written
@@ -14,5 +37,60 @@ module lgn_main_tlb_cover (
   // a PIN finds its set or the superpage array at the pin limit
   cp_pin_limit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pin_limit);
+
+  // a fill finds the queue full and is dropped
+  cp_fill_dropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) fill_drop);
+
+  // a fill carries no process ID, so it takes the one of the last walk sent for its context
+  logic [PID_W-1:0] walk_pid_q[2**CTX_IDX_W];
+
+  always_ff @(posedge clk_i) begin
+    if (walk_valid) begin
+      walk_pid_q[walk_ctx_idx] <= walk_pid;
+    end
+  end
+
+  // last guest and process that hit or filled each set
+  logic seen_q[TLB_SETS];
+  logic [VMID_W-1:0] seen_vmid_q[TLB_SETS];
+  logic [PID_W-1:0] seen_pid_q[TLB_SETS];
+  logic [PID_W-1:0] fill_pid;
+  logic hit_other_guest;
+  logic fill_other_guest;
+
+  assign fill_pid = walk_pid_q[fill_ctx_idx];
+  assign hit_other_guest = set_hit && seen_q[hit_set] && (seen_pid_q[hit_set] == hit_pid) &&
+      (seen_vmid_q[hit_set] != hit_vmid);
+  assign fill_other_guest = fill_push && seen_q[fill_set] && (seen_pid_q[fill_set] == fill_pid) &&
+      (seen_vmid_q[fill_set] != fill_vmid);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < TLB_SETS; s++) begin
+        seen_q[s] <= 1'b0;
+      end
+    end else begin
+      if (set_hit) begin
+        seen_q[hit_set] <= 1'b1;
+        seen_vmid_q[hit_set] <= hit_vmid;
+        seen_pid_q[hit_set] <= hit_pid;
+      end
+      if (fill_push) begin
+        seen_q[fill_set] <= 1'b1;
+        seen_vmid_q[fill_set] <= fill_vmid;
+        seen_pid_q[fill_set] <= fill_pid;
+      end
+    end
+  end
+
+  // two guests with one process ID hit or fill the same set
+  cp_two_guests_one_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hit_other_guest || fill_other_guest);
+
+  // a quiesce in invalidate mode clears a pinned entry; its full clear reaches the main TLB as an
+  // INV_ALL op, which an INVAL_ALL command also sends
+  cp_flush_clears_pin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) clear_all && any_pinned_now);
 
 endmodule

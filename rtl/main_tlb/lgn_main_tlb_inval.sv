@@ -1,7 +1,10 @@
 module lgn_main_tlb_inval
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
-(
+#(
+    parameter int unsigned TLB_SETS  = lgn_pkg::TLB_SETS,
+    parameter int unsigned TLB_SET_W = $clog2(TLB_SETS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -19,17 +22,17 @@ module lgn_main_tlb_inval
     output inval_key_t filter_key_o,
 
     // scan steps
-    output logic     step_request_o,
-    output logic     step_forced_o,
-    output set_idx_t step_set_o,
-    input  logic     step_grant_i,
+    output logic                 step_request_o,
+    output logic                 step_forced_o,
+    output logic [TLB_SET_W-1:0] step_set_o,
+    input  logic                 step_grant_i,
 
     // compare of a scanned set
-    output logic                      compare_o,
-    output set_idx_t                  compare_set_o,
-    input  tlb_entry_t [TLB_WAYS-1:0] compare_data_i,
-    input  logic       [TLB_WAYS-1:0] compare_valid_i,
-    output logic       [TLB_WAYS-1:0] clear_ways_o,
+    output logic                       compare_o,
+    output logic       [TLB_SET_W-1:0] compare_set_o,
+    input  tlb_entry_t [ TLB_WAYS-1:0] compare_data_i,
+    input  logic       [ TLB_WAYS-1:0] compare_valid_i,
+    output logic       [ TLB_WAYS-1:0] clear_ways_o,
 
     output logic busy_o,
     output logic done_o
@@ -53,12 +56,12 @@ module lgn_main_tlb_inval
   logic filter_q;
   logic marker_pending_q;
   logic step_pending_q;
-  set_idx_t next_set_q;
+  logic [TLB_SET_W-1:0] next_set_q;
   logic probe_second_q;
   logic [SCAN_WAIT_W-1:0] wait_q;
   logic compare_q;
   logic compare_last_q;
-  set_idx_t compare_set_q;
+  logic [TLB_SET_W-1:0] compare_set_q;
   logic done_q;
 
   logic step_last;
@@ -74,16 +77,13 @@ module lgn_main_tlb_inval
   always_comb begin
     if (walk_q == WALK_SCAN) begin
       step_set_o = next_set_q;
-      step_last  = (next_set_q == set_idx_t'(TLB_SETS - 1));
+      step_last  = (next_set_q == TLB_SET_W'(TLB_SETS - 1));
     end else begin
-      step_set_o = probe_second_q ? set_index(inval_q.vpn[2*TLB_SET_W-1:0], PAGE_2M) :
-          set_index(inval_q.vpn[2*TLB_SET_W-1:0], PAGE_4K);
+      step_set_o = TLB_SET_W
+          '(set_index(inval_q.vpn[$bits(index_vpn_t)-1:0], probe_second_q ? PAGE_2M : PAGE_4K));
       step_last = probe_second_q;
     end
   end
-
-  assign step_request_o = step_pending_q;
-  assign step_forced_o = step_pending_q && (wait_q == SCAN_WAIT_W'(SCAN_MIN_PERIOD - 1));
 
   // marker and scan both done
   assign finish = (phase_q == PH_ACTIVE) && !filter_q && !(marker_pending_q && !marker_done_i);
@@ -161,6 +161,9 @@ module lgn_main_tlb_inval
       end
     end
   end
+
+  assign step_request_o = step_pending_q;
+  assign step_forced_o  = step_pending_q && (wait_q == SCAN_WAIT_W'(SCAN_MIN_PERIOD - 1));
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin

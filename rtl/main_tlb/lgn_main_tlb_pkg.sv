@@ -2,15 +2,8 @@ package lgn_main_tlb_pkg;
 
   import lgn_pkg::*;
 
-  localparam int unsigned MACRO_ADDR_W = $clog2(TLB_MACRO_DEPTH);
-  localparam int unsigned MACROS_PER_WAY = TLB_SETS / TLB_MACRO_DEPTH;
-  localparam int unsigned MACRO_SEL_W = (MACROS_PER_WAY > 1) ? $clog2(MACROS_PER_WAY) : 1;
   localparam int unsigned PLRU_W = TLB_WAYS - 1;
-  localparam int unsigned SP_IDX_W = $clog2(SP_ENTRIES);
-  localparam int unsigned SP_COUNT_W = $clog2(SP_ENTRIES + 1);
   localparam int unsigned WAY_COUNT_W = $clog2(TLB_WAYS + 1);
-  localparam int unsigned FILL_SLOTS = TLB_FILLQ_DEPTH + 1;
-  localparam int unsigned FILL_COUNT_W = $clog2(FILL_SLOTS + 1);
   localparam int unsigned RSP_BUF_DEPTH = 2;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam int unsigned PROBE_SLOTS = 2;
@@ -24,15 +17,8 @@ package lgn_main_tlb_pkg;
   localparam int unsigned SHIFT_1G = 18;
   localparam int unsigned SHIFT_512G = 27;
 
-  typedef logic [TLB_SET_W-1:0] set_idx_t;
   typedef logic [TAG_VPN_W-1:0] tag_vpn_t;
   typedef logic [2*TLB_SET_W-1:0] index_vpn_t;
-
-  // fill queue slot, the set found on arrival
-  typedef struct packed {
-    set_idx_t   set;
-    tlb_entry_t entry;
-  } fill_slot_t;
 
   // tag fields of an entry
   typedef struct packed {
@@ -61,7 +47,8 @@ package lgn_main_tlb_pkg;
     tag_vpn_t vpn;
   } inval_key_t;
 
-  function automatic set_idx_t set_index(input index_vpn_t vpn, input page_size_e size);
+  // set index at the full set count, an array of fewer sets takes its low bits
+  function automatic logic [TLB_SET_W-1:0] set_index(input index_vpn_t vpn, input page_size_e size);
     return (size == PAGE_2M) ? vpn[SHIFT_2M+:TLB_SET_W] : vpn[TLB_SET_W-1:0];
   endfunction
 

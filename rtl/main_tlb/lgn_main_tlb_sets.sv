@@ -1,66 +1,78 @@
 module lgn_main_tlb_sets
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
-(
+#(
+    parameter int unsigned TLB_SETS  = lgn_pkg::TLB_SETS,
+    parameter int unsigned TLB_SET_W = $clog2(TLB_SETS)
+) (
     input logic clk_i,
     input logic rst_ni,
 
-    // set read, data in the next cycle
-    input  logic                      read_i,
-    input  set_idx_t                  read_set_i,
-    output tlb_entry_t [TLB_WAYS-1:0] read_data_o,
+    // set read, data and state in the next cycle
+    input  logic                       read_i,
+    input  logic       [TLB_SET_W-1:0] read_set_i,
+    output tlb_entry_t [ TLB_WAYS-1:0] read_data_o,
+    output logic       [ TLB_WAYS-1:0] read_valid_o,
+    output logic       [ TLB_WAYS-1:0] read_pinned_o,
 
     // way write of a fill, way chosen here
-    input logic       fill_i,
-    input set_idx_t   fill_set_i,
-    input tlb_entry_t fill_entry_i,
+    input logic                       fill_i,
+    input logic       [TLB_SET_W-1:0] fill_set_i,
+    input tlb_entry_t                 fill_entry_i,
 
-    // state of the looked-up set
-    input  set_idx_t                lookup_set_i,
-    output logic     [TLB_WAYS-1:0] lookup_valid_o,
-    output logic     [TLB_WAYS-1:0] lookup_pinned_o,
-
-    // state of the scanned set
-    input  set_idx_t                scan_set_i,
-    output logic     [TLB_WAYS-1:0] scan_valid_o,
-
-    // state updates
-    input logic                     touch_i,
-    input logic     [TLB_WAY_W-1:0] touch_way_i,
-    input logic                     pin_i,
-    input logic     [TLB_WAY_W-1:0] pin_way_i,
-    input logic                     clear_i,
-    input set_idx_t                 clear_set_i,
-    input logic     [ TLB_WAYS-1:0] clear_ways_i,
-    input logic                     clear_all_i,
+    // updates of the set read in the previous cycle
+    input logic                 touch_i,
+    input logic [TLB_WAY_W-1:0] touch_way_i,
+    input logic                 pin_i,
+    input logic [TLB_WAY_W-1:0] pin_way_i,
+    input logic                 clear_i,
+    input logic [ TLB_WAYS-1:0] clear_ways_i,
+    input logic                 clear_all_i,
 
     // some way of the array is pinned
     output logic any_pinned_o
 );
+
+  typedef logic [TLB_SET_W-1:0] set_idx_t;
+
+  // a way of fewer sets than a macro uses its low rows
+  localparam int unsigned RAM_DEPTH = (TLB_SETS < TLB_MACRO_DEPTH) ? TLB_SETS : TLB_MACRO_DEPTH;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam int unsigned MACROS_PER_WAY = TLB_SETS / RAM_DEPTH;
+  localparam int unsigned MACRO_SEL_W = (MACROS_PER_WAY > 1) ? $clog2(MACROS_PER_WAY) : 1;
+  localparam int unsigned PIN_COUNT_W = $clog2(TLB_SETS * TLB_WAYS + 1);
+
+  function automatic logic [MACRO_SEL_W-1:0] macro_of(input set_idx_t set);
+    return (MACROS_PER_WAY > 1) ? MACRO_SEL_W'(set >> RAM_ADDR_W) : '0;
+  endfunction
 
   logic [TLB_WAYS-1:0] valid_q[TLB_SETS];
   logic [TLB_WAYS-1:0] pinned_q[TLB_SETS];
   logic [PLRU_W-1:0] plru_q[TLB_SETS];
   logic [TLB_WAY_W-1:0] fill_way;
 
-  logic [MACRO_SEL_W-1:0] read_macro_q;
   logic [TLB_ROW_W-1:0] macro_rdata[TLB_WAYS][MACROS_PER_WAY];
 
   // macros
+  logic [MACRO_SEL_W-1:0] fill_macro;
+  logic [MACRO_SEL_W-1:0] read_macro;
+
+  assign fill_macro = macro_of(fill_set_i);
+  assign read_macro = macro_of(read_set_i);
+
   for (genvar w = 0; w < TLB_WAYS; w++) begin : g_way
     for (genvar m = 0; m < MACROS_PER_WAY; m++) begin : g_macro
       logic chip_enable;
       logic write_enable;
-      logic [MACRO_ADDR_W-1:0] address;
+      logic [RAM_ADDR_W-1:0] address;
 
-      assign write_enable = fill_i && (fill_set_i[TLB_SET_W-1-:MACRO_SEL_W] == MACRO_SEL_W'(m)) &&
-          (fill_way == TLB_WAY_W'(w));
-      assign chip_enable = write_enable ||
-          (read_i && (read_set_i[TLB_SET_W-1-:MACRO_SEL_W] == MACRO_SEL_W'(m)));
-      assign address = fill_i ? fill_set_i[MACRO_ADDR_W-1:0] : read_set_i[MACRO_ADDR_W-1:0];
+      assign write_enable = fill_i && (fill_way == TLB_WAY_W'(w)) &&
+          (fill_macro == MACRO_SEL_W'(m));
+      assign chip_enable = write_enable || (read_i && (read_macro == MACRO_SEL_W'(m)));
+      assign address = fill_i ? fill_set_i[RAM_ADDR_W-1:0] : read_set_i[RAM_ADDR_W-1:0];
 
       lgn_sram_sp #(
-          .DEPTH(TLB_MACRO_DEPTH),
+          .DEPTH(RAM_DEPTH),
           .WIDTH(TLB_ROW_W)
       ) u_sram (
           .clk_i  (clk_i),
@@ -71,26 +83,52 @@ module lgn_main_tlb_sets
           .rdata_o(macro_rdata[w][m])
       );
     end
-
-    assign read_data_o[w] = tlb_entry_t'(macro_rdata[w][read_macro_q][ENTRY_W-1:0]);
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      read_macro_q <= '0;
-    end else if (read_i) begin
-      read_macro_q <= read_set_i[TLB_SET_W-1-:MACRO_SEL_W];
+  // read data of the macro that was read
+  if (MACROS_PER_WAY > 1) begin : g_macro_select
+    logic [MACRO_SEL_W-1:0] read_macro_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        read_macro_q <= '0;
+      end else if (read_i) begin
+        read_macro_q <= read_macro;
+      end
+    end
+
+    for (genvar w = 0; w < TLB_WAYS; w++) begin : g_way
+      assign read_data_o[w] = tlb_entry_t'(macro_rdata[w][read_macro_q][ENTRY_W-1:0]);
+    end
+  end else begin : g_one_macro
+    for (genvar w = 0; w < TLB_WAYS; w++) begin : g_way
+      assign read_data_o[w] = tlb_entry_t'(macro_rdata[w][0][ENTRY_W-1:0]);
     end
   end
+
+  // state read ports: the fill's set for the victim, the read set for the compare stage
+  logic [TLB_WAYS-1:0] state_valid;
+  logic [TLB_WAYS-1:0] state_pinned;
+  logic [  PLRU_W-1:0] state_plru;
+  logic [TLB_WAYS-1:0] read_state_valid;
+  logic [TLB_WAYS-1:0] read_state_pinned;
+  logic [  PLRU_W-1:0] read_state_plru;
+
+  assign state_valid = valid_q[fill_set_i];
+  assign state_pinned = pinned_q[fill_set_i];
+  assign state_plru = plru_q[fill_set_i];
+  assign read_state_valid = valid_q[read_set_i];
+  assign read_state_pinned = pinned_q[read_set_i];
+  assign read_state_plru = plru_q[read_set_i];
 
   // victim choice
   logic [ TLB_WAYS-1:0] fill_valid;
   logic [ TLB_WAYS-1:0] fill_pinned;
   logic [TLB_WAY_W-1:0] fill_plru_way;
 
-  assign fill_valid = valid_q[fill_set_i];
-  assign fill_pinned = pinned_q[fill_set_i];
-  assign fill_plru_way = plru_victim(plru_q[fill_set_i]);
+  assign fill_valid = state_valid;
+  assign fill_pinned = state_pinned;
+  assign fill_plru_way = plru_victim(state_plru);
 
   always_comb begin
     if (!(&fill_valid)) begin
@@ -102,32 +140,55 @@ module lgn_main_tlb_sets
     end
   end
 
-  assign lookup_valid_o  = valid_q[lookup_set_i];
-  assign lookup_pinned_o = pinned_q[lookup_set_i];
-  assign scan_valid_o    = valid_q[scan_set_i];
+  // state of the set read in the previous cycle
+  set_idx_t read_set_q;
+  logic [TLB_WAYS-1:0] read_valid_q;
+  logic [TLB_WAYS-1:0] read_pinned_q;
+  logic [PLRU_W-1:0] read_plru_q;
 
-  // registered, so a lookup right after a pin may still skip a size, which only costs a walk
-  logic any_pinned_d;
-  logic any_pinned_q;
+  assign read_valid_o  = read_valid_q;
+  assign read_pinned_o = read_pinned_q;
+
+  // update of that set by the compare stage
+  logic update;
+  logic [TLB_WAYS-1:0] clear_ways;
+  logic [TLB_WAYS-1:0] update_valid;
+  logic [TLB_WAYS-1:0] update_pinned;
+  logic [PLRU_W-1:0] update_plru;
+
+  assign update = touch_i || pin_i || clear_i;
+  assign clear_ways = clear_i ? clear_ways_i : '0;
 
   always_comb begin
-    any_pinned_d = 1'b0;
-    for (int s = 0; s < TLB_SETS; s++) begin
-      any_pinned_d = any_pinned_d | (|pinned_q[s]);
+    update_valid  = read_valid_q & ~clear_ways;
+    update_pinned = read_pinned_q & ~clear_ways;
+    if (pin_i) begin
+      update_pinned[pin_way_i] = 1'b1;
     end
+    update_plru = touch_i ? plru_touch(read_plru_q, touch_way_i) : read_plru_q;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      any_pinned_q <= 1'b0;
-    end else begin
-      any_pinned_q <= any_pinned_d;
-    end
+  // the fill row, merged with an update of the same set, in which the fill wins its own way
+  logic fill_merge;
+  logic [TLB_WAYS-1:0] fill_base_valid;
+  logic [TLB_WAYS-1:0] fill_base_pinned;
+  logic [TLB_WAYS-1:0] fill_row_valid;
+  logic [TLB_WAYS-1:0] fill_row_pinned;
+  logic [PLRU_W-1:0] fill_row_plru;
+
+  assign fill_merge = update && (read_set_q == fill_set_i);
+  assign fill_base_valid = fill_merge ? update_valid : state_valid;
+  assign fill_base_pinned = fill_merge ? update_pinned : state_pinned;
+
+  always_comb begin
+    fill_row_valid = fill_base_valid;
+    fill_row_pinned = fill_base_pinned;
+    fill_row_valid[fill_way] = 1'b1;
+    fill_row_pinned[fill_way] = 1'b0;
+    fill_row_plru = plru_touch(state_plru, fill_way);
   end
 
-  assign any_pinned_o = any_pinned_q;
-
-  // a fill overrides a clear of its own way in the same cycle
+  // rows: a fill and a compare-stage update, each of one set
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_all_i) begin
       for (int s = 0; s < TLB_SETS; s++) begin
@@ -136,22 +197,82 @@ module lgn_main_tlb_sets
         plru_q[s]   <= '0;
       end
     end else begin
-      if (clear_i) begin
-        valid_q[clear_set_i]  <= valid_q[clear_set_i] & ~clear_ways_i;
-        pinned_q[clear_set_i] <= pinned_q[clear_set_i] & ~clear_ways_i;
-      end
-      if (pin_i) begin
-        pinned_q[lookup_set_i][pin_way_i] <= 1'b1;
-      end
-      if (touch_i) begin
-        plru_q[lookup_set_i] <= plru_touch(plru_q[lookup_set_i], touch_way_i);
+      if (update) begin
+        valid_q[read_set_q]  <= update_valid;
+        pinned_q[read_set_q] <= update_pinned;
+        plru_q[read_set_q]   <= update_plru;
       end
       if (fill_i) begin
-        valid_q[fill_set_i][fill_way] <= 1'b1;
-        pinned_q[fill_set_i][fill_way] <= 1'b0;
-        plru_q[fill_set_i] <= plru_touch(plru_q[fill_set_i], fill_way);
+        valid_q[fill_set_i]  <= fill_row_valid;
+        pinned_q[fill_set_i] <= fill_row_pinned;
+        plru_q[fill_set_i]   <= fill_row_plru;
       end
     end
   end
+
+  // the read set's state, with the update of this cycle to the same set
+  always_ff @(posedge clk_i) begin
+    if (read_i) begin
+      read_set_q <= read_set_i;
+      if (clear_all_i) begin
+        read_valid_q  <= '0;
+        read_pinned_q <= '0;
+        read_plru_q   <= '0;
+      end else if (update && (read_set_q == read_set_i)) begin
+        read_valid_q  <= update_valid;
+        read_pinned_q <= update_pinned;
+        read_plru_q   <= update_plru;
+      end else begin
+        read_valid_q  <= read_state_valid;
+        read_pinned_q <= read_state_pinned;
+        read_plru_q   <= read_state_plru;
+      end
+    end
+  end
+
+  // pinned ways counted from the rows written, so no cycle looks at every set
+  logic [PIN_COUNT_W-1:0] pin_count_q;
+  logic [PIN_COUNT_W-1:0] pin_count_next;
+
+  function automatic logic [PIN_COUNT_W-1:0] ones(input logic [TLB_WAYS-1:0] ways);
+    logic [PIN_COUNT_W-1:0] count;
+    count = '0;
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      count = count + PIN_COUNT_W'(ways[w]);
+    end
+    return count;
+  endfunction
+
+  // a fill never takes a pinned way, and a PIN and a scan compare never share a cycle
+  always_comb begin
+    pin_count_next = pin_count_q;
+    if (pin_i) begin
+      pin_count_next = pin_count_next + 1'b1;
+    end
+    if (clear_i) begin
+      pin_count_next = pin_count_next - ones(read_pinned_q & clear_ways_i);
+    end
+  end
+
+  // registered, so a lookup right after a pin may still skip a size, which only costs a walk
+  logic any_pinned_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_all_i) begin
+      pin_count_q <= '0;
+    end else begin
+      pin_count_q <= pin_count_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      any_pinned_q <= 1'b0;
+    end else begin
+      any_pinned_q <= (pin_count_q != '0);
+    end
+  end
+
+  assign any_pinned_o = any_pinned_q;
 
 endmodule

@@ -1,7 +1,10 @@
 module lgn_main_tlb_superpage
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
-(
+#(
+    parameter int unsigned SP_ENTRIES = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned SP_COUNT_W = $clog2(SP_ENTRIES + 1)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -26,6 +29,8 @@ module lgn_main_tlb_superpage
     input logic       inval_i,
     input inval_key_t inval_key_i
 );
+
+  localparam int unsigned SP_IDX_W = $clog2(SP_ENTRIES);
 
   tlb_entry_t entry_q[SP_ENTRIES];
   logic [SP_IDX_W-1:0] hit_index;

@@ -1,11 +1,15 @@
-module lgn_main_tlb_tb;
+module lgn_main_tlb_tb #(
+    parameter int SETS = 512,
+    parameter int SUPERPAGES = 16,
+    parameter int FILL_DEPTH = 8
+);
 
   import lgn_pkg::*;
 
   localparam int NUM_CTX = 6;
-  localparam int SETS = 512;
+  localparam int SET_W = $clog2(SETS);
   localparam int PIN_WAYS = 2;
-  localparam int SP_PINS = 8;
+  localparam int SP_PINS = (SUPERPAGES / 2 < 8) ? SUPERPAGES / 2 : 8;
 
   typedef enum int {
     EXPECT_ANY,
@@ -82,7 +86,11 @@ module lgn_main_tlb_tb;
   always @(negedge clk) clk_enable <= !gate_on || !rst_n || busy || op_if.valid || fill_if.valid;
   assign dut_clk = clk & clk_enable;
 
-  lgn_main_tlb u_dut (
+  lgn_main_tlb #(
+      .TLB_SETS       (SETS),
+      .SP_ENTRIES     (SUPERPAGES),
+      .TLB_FILLQ_DEPTH(FILL_DEPTH)
+  ) u_dut (
       .clk_i     (dut_clk),
       .rst_ni    (rst_n),
       .op_in     (op_if),
@@ -145,6 +153,7 @@ module lgn_main_tlb_tb;
   int cover_duplicate = 0;
   int cover_scan_due_full = 0;
   int cover_read_beside_probe = 0;
+  int cover_pin_spare = 0;
 
   // cycles a waiting scan step has gone without the array
   int scan_wait = 0;
@@ -215,7 +224,7 @@ module lgn_main_tlb_tb;
   endfunction
 
   function automatic int set_of(input tlb_entry_t e);
-    return (e.size == PAGE_2M) ? int'(e.vpn[17:9]) : int'(e.vpn[8:0]);
+    return (e.size == PAGE_2M) ? int'(e.vpn[9+:SET_W]) : int'(e.vpn[SET_W-1:0]);
   endfunction
 
   // page tables: the page size follows the 1 GiB region of the address
@@ -358,9 +367,10 @@ module lgn_main_tlb_tb;
       cover_hit_under_fill += int'(u_dut.hit && !u_dut.fill_empty);
       cover_duplicate += int'(!$onehot0(u_dut.way_hit));
       cover_read_beside_probe += int'(u_dut.to_probe && u_dut.op_read && (u_dut.in_set == '0));
+      cover_pin_spare += int'(int'(u_dut.fill_count) > FILL_DEPTH);
       if (u_dut.u_inval.step_request_o) begin
         if (scan_wait == SCAN_MIN_PERIOD - 1 && fill_if.valid &&
-            int'(u_dut.fill_count) >= TLB_FILLQ_DEPTH - 1) begin
+            int'(u_dut.fill_count) >= FILL_DEPTH - 1) begin
           cover_scan_due_full++;
         end
         scan_wait = u_dut.scan_go ? 0 : scan_wait + 1;
@@ -1038,17 +1048,19 @@ module lgn_main_tlb_tb;
     lookup(0, vpn_at(0, 2 * 512 + 7), EXPECT_HIT, 1);
     wait_idle();
 
-    // eight superpages pin, the ninth is refused
-    for (int g = 3; g < 12; g++) lookup(2, vpn_at(g, 5), EXPECT_ANY);
+    // eight superpages pin (half of a reduced array), the next is refused
+    for (int g = 3; g < 4 + SP_PINS; g++) lookup(2, vpn_at(g, 5), EXPECT_ANY);
     wait_idle();
-    for (int g = 3; g < 12; g++) begin
+    for (int g = 3; g < 4 + SP_PINS; g++) begin
       lookup(2, vpn_at(g, 5), EXPECT_HIT, 1, acc(), 1);
       wait_idle();
     end
-    if (pins.size() != 10) fail($sformatf("%0d pinned entries, expected 10", pins.size()));
+    if (pins.size() != 2 + SP_PINS) begin
+      fail($sformatf("%0d pinned entries, expected %0d", pins.size(), 2 + SP_PINS));
+    end
     for (int g = 12; g < 40; g++) lookup(2, vpn_at(g, 9), EXPECT_ANY);
     wait_idle();
-    for (int g = 3; g < 11; g++) lookup(2, vpn_at(g, 'h100), EXPECT_HIT, 1);
+    for (int g = 3; g < 3 + SP_PINS; g++) lookup(2, vpn_at(g, 'h100), EXPECT_HIT, 1);
     wait_idle();
 
     // an invalidation that covers a pinned entry unpins it
@@ -1059,9 +1071,9 @@ module lgn_main_tlb_tb;
     lookup(0, vpn_at(0, 3 * 512 + 7), EXPECT_HIT, -1, acc(), 1);
     wait_idle();
     inval(inval_of(INV_GPA, 2, vpn_at(4, 5)));
-    lookup(2, vpn_at(11, 5), EXPECT_ANY);
+    lookup(2, vpn_at(3 + SP_PINS, 5), EXPECT_ANY);
     wait_idle();
-    lookup(2, vpn_at(11, 5), EXPECT_HIT, -1, acc(), 1);
+    lookup(2, vpn_at(3 + SP_PINS, 5), EXPECT_HIT, -1, acc(), 1);
     wait_idle();
     inval(inval_of(INV_ALL, 0));
     wait_idle();
@@ -1136,7 +1148,7 @@ module lgn_main_tlb_tb;
 
   // pages of fill_some: every context and page in its own set
   function automatic logic [VPN_W-1:0] some_vpn(input int c, input int k);
-    return vpn_at((k % 2) * 2, ((k + 6 * c) << 9) | ((k * 37 + 3 + c * 64) & 511));
+    return vpn_at((k % 2) * 2, ((k + 6 * c) << 9) | ((k * 37 + 3 + c * SETS / 8) & (SETS - 1)));
   endfunction
 
   task automatic fill_some();
@@ -1393,6 +1405,75 @@ module lgn_main_tlb_tb;
     walker_on = 1;
   endtask
 
+  // fills at the walker's highest rate, one a cycle, meet lookups and a scan that keep the array
+  // busy. A fill may be dropped when the queue is full, at most one in each four cycles, since the
+  // array then serves a fill in every cycle but the one of a due scan step. The first fill that
+  // serves a PIN waiting for its walk is never dropped, so the PIN sent again hits and pins.
+  task automatic test_fill_burst();
+    localparam int BURST = 48;
+    logic [VPN_W-1:0] pin_page;
+    tlb_entry_t e;
+    int walks_before;
+    int dropped;
+    int dropped_total;
+    dropped_total = 0;
+    for (int offset = 0; offset < 4; offset++) begin
+      inval(inval_of(INV_ALL, 0));
+      wait_idle();
+      for (int k = 0; k < 4; k++) lookup(1, vpn_at(0, 'h20 + k), EXPECT_ANY);
+      lookup(1, vpn_at(2, 'h0_0600), EXPECT_ANY);
+      wait_idle();
+      walker_on = 0;
+      pin_page  = vpn_at(0, 'h40 + 24 + offset);
+
+      // a scan under load, and the PIN misses behind it
+      walks_before = walks_seen;
+      inval(inval_of(INV_VMID, 2));
+      lookup(0, pin_page, EXPECT_MISS, -1, acc(), 1);
+      for (int r = 0; r < 600; r++) begin
+        lookup(1, (r % 2) ? vpn_at(2, 'h0_0600 + r % 5) : vpn_at(0, 'h20 + (r / 2) % 4),
+               EXPECT_HIT);
+      end
+      while (walks_seen == walks_before) @(posedge clk);
+
+      // the burst, the PIN's own page among the others
+      for (int k = 0; k < BURST; k++) begin
+        void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h40 + k)), e));
+        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + k, walked: now});
+      end
+      wait_idle();
+
+      // the PIN is sent again by its command queue and finds its entry
+      lookup(0, pin_page, EXPECT_HIT, -1, acc(), 1);
+      wait_idle();
+      if (pins.size() != 1)
+        fail($sformatf("PIN after a fill burst: %0d pinned entries", pins.size()));
+
+      // every other page hits or walks, and at most one fill in four was dropped
+      walks_before = walks_seen;
+      for (int k = 0; k < BURST; k++) lookup(0, vpn_at(0, 'h40 + k), EXPECT_ANY);
+      wait_idle();
+      dropped = walks_seen - walks_before;
+      dropped_total += dropped;
+      if (dropped > (BURST + 3) / 4) begin
+        fail($sformatf("%0d of %0d fills of a burst dropped", dropped, BURST));
+      end
+
+      // a dropped fill costs only the walk after its next miss
+      walker_on = 1;
+      for (int k = 0; k < BURST; k++) lookup(0, vpn_at(0, 'h40 + k), EXPECT_ANY);
+      wait_idle();
+      for (int k = 0; k < BURST; k++) lookup(0, vpn_at(0, 'h40 + k), EXPECT_HIT, 1);
+      wait_idle();
+    end
+    $display("fill bursts: %0d of %0d fills dropped, %0d cycles with a PIN's fill past the depth",
+             dropped_total, 4 * BURST, cover_pin_spare);
+    if (dropped_total == 0) fail("no fill of the bursts found the queue full");
+    if (cover_pin_spare == 0) fail("no PIN's fill found the queue full");
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+  endtask
+
   task automatic random_traffic(input int count, input int inval_pct, input int ready_pct);
     int c;
     int gig;
@@ -1488,6 +1569,9 @@ module lgn_main_tlb_tb;
     do_reset();
     test_guesses_beside_fills();
     check_counts("predictor moves beside fills");
+    do_reset();
+    test_fill_burst();
+    check_counts("fill bursts");
 
     // random traffic with backpressure, then a reset in the middle of it
     do_reset();

@@ -1,0 +1,97 @@
+module lgn_main_tlb_fill_queue
+  import lgn_pkg::*;
+  import lgn_main_tlb_pkg::*;
+#(
+    parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH,
+    parameter type T = logic,
+    parameter int unsigned COUNT_W = $clog2(TLB_FILLQ_DEPTH + 3)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic flush_i,
+
+    // a PIN sent to the walker, and a PIN back at the compare stage
+    input logic        pin_walk_i,
+    input lookup_key_t pin_key_i,
+    input access_t     pin_access_i,
+    input logic        pin_sum_i,
+    input logic        pin_back_i,
+
+    // arriving fill, with the fields that the PIN looks at
+    input logic       arrive_i,
+    input entry_tag_t tag_i,
+    input perm_t      perm_i,
+    input logic       dirty_i,
+    input T           slot_i,
+
+    // head, written into the array
+    input  logic               pop_i,
+    output T                   head_o,
+    output logic               empty_o,
+    output logic [COUNT_W-1:0] count_o
+);
+
+  // the fill that first serves a PIN gone to the walker: its page, and an entry that allows the
+  // PIN's access, so the PIN finds it when the command queue sends it again
+  logic pin_wait_q;
+  lookup_key_t pin_key_q;
+  access_t pin_access_q;
+  logic pin_sum_q;
+  logic pin_fill;
+  logic push;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_wait_q <= 1'b0;
+    end else if (pin_walk_i) begin
+      pin_wait_q <= 1'b1;
+    end else if (pin_back_i || flush_i || (push && pin_fill)) begin
+      pin_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pin_walk_i) begin
+      pin_key_q <= pin_key_i;
+      pin_access_q <= pin_access_i;
+      pin_sum_q <= pin_sum_i;
+    end
+  end
+
+  assign pin_fill = pin_wait_q && entry_match(
+      tag_i, pin_key_q
+  ) && perm_ok(
+      perm_i, dirty_i, tag_i.kind, pin_access_q, pin_sum_q
+  );
+
+  // a fill that finds every entry taken and none leaving is dropped, which costs only the walk of
+  // the next miss; the fill of a PIN may take one entry more
+  logic room;
+  logic pin_room;
+
+  assign room = (count_o < COUNT_W'(TLB_FILLQ_DEPTH)) ||
+      (pop_i && (count_o == COUNT_W'(TLB_FILLQ_DEPTH)));
+  assign pin_room = (count_o <= COUNT_W'(TLB_FILLQ_DEPTH)) || pop_i;
+  assign push = arrive_i && (room || (pin_fill && pin_room));
+
+  // two spare slots: the PIN's entry, and a push in the cycle of a pop at that level, which the
+  // common FIFO refuses while it is full
+  logic unused_full;
+
+  lgn_fifo #(
+      .DEPTH(TLB_FILLQ_DEPTH + 2),
+      .T    (T)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .push_i     (push),
+      .push_data_i(slot_i),
+      .full_o     (unused_full),
+      .pop_i      (pop_i),
+      .pop_data_o (head_o),
+      .empty_o    (empty_o),
+      .count_o    (count_o)
+  );
+
+endmodule
