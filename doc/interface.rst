@@ -1551,6 +1551,16 @@ Entries other than pinned main-TLB entries may be evicted at any time.
 Faults are never cached, and a transaction that faulted walks again
 when it is retried.
 
+A walk result waits in the main TLB's fill queue of eight until it is
+written. A result that arrives while the queue holds eight and none is
+written in that cycle is dropped. A drop only costs a walk, because the
+next miss of the page walks again, so the reference model does not
+model it. The walker may deliver one result per cycle, and while a scan
+takes its one cycle in four, at most one result in four cycles is
+dropped. After a PIN has missed and gone to the walker, the first result
+of its page that allows its access is never dropped, so the PIN finds the
+entry when the command queue sends it again.
+
 Commands and SYNC
 -----------------
 
@@ -2123,6 +2133,11 @@ accept every order.
        and the walk's requests are not stale. Each attached request is
        checked for permission on its own. Otherwise a second walk
        starts, and both may fill.
+   * - Walk result and a full fill queue
+     - The result is dropped when the queue holds eight and none is
+       written in that cycle, and the page walks again on its next miss.
+       The first result that serves a PIN waiting on its walk is never
+       dropped.
    * - Fill and lookup of one page
      - A lookup that misses while a fill for its page is queued goes on
        to the walker. Its fill may create a second entry for the page.

@@ -219,6 +219,34 @@ invalidation waits at the stage's input while the compare stage still
 holds an earlier request, so every earlier response has either left or
 is marked stale when it passes.
 
+The walker has no ready signal, so a fill that arrives while the queue
+holds eight and none is written in that cycle is dropped. The queue can
+only be full in the cycle of a due scan step, because a forced fill is
+written in every other cycle. When a PIN goes to the walker, the stage
+keeps its key, access and SUM bit, and the first fill of that page whose
+entry allows the access may take a ninth queue entry. The next cycle
+always writes a fill, so the ninth entry is free again before it can be
+needed. The queue has a tenth entry for a push in the cycle of a pop at
+that level, which the common FIFO refuses while it is full. A dropped
+fill still sets its size's sticky bit.
+
+The valid, pinned and PLRU bits of each set are flops with two read
+ports. One reads the fill's set for the victim. The other reads the set
+that the SRAMs read, and its value is registered for the compare stage
+and the scan compare, with the update of the same cycle to that set
+forwarded. The compare stage writes back the whole row of the set it
+read (touch, pin or scan clear), and a fill writes the row of its own
+set, winning its own way and the PLRU bits when both meet in one set. A
+count of pinned ways, moved by PINs and scan clears, tells whether any
+way is pinned.
+
+TLB_SETS, SP_ENTRIES and TLB_FILLQ_DEPTH can be reduced below their
+package values for layout and proofs, never raised. TLB_SETS must be a
+power of two from 2, SP_ENTRIES is from 4 and TLB_FILLQ_DEPTH from 2.
+With fewer than 256 sets each way uses the low rows of one macro. A
+reduced superpage array pins at most half of its entries, so a fill
+always finds a victim that is neither pinned nor being pinned.
+
 A TLB invalidation takes effect as it passes this stage. It drops every
 queued fill, clears the walk cache for its VMID, sends a marker towards
 the ports, and stays active as a hit filter until its probes or its
@@ -248,6 +276,12 @@ on its own, queues the main-TLB fill and fills the walk cache. A walk
 whose requests are stale fills nothing. Before a fault response leaves,
 the walker asks the fault queue for a record slot and learns in the same
 cycle whether the transaction stalls or terminates.
+
+Each of the walk cache's three arrays has WC_ENTRIES entries, 16 in the
+shipped build. A fill replaces an entry with the same tag, else a free
+entry, else the one under the array's round-robin pointer. The pointer
+wraps at a power of two, so a reduced WC_ENTRIES must be a power of two
+from 2.
 
 WALK_SLOTS and WALK_QUEUE_DEPTH can be reduced below their package
 values for layout and proofs, never raised, and both are at least 2.
