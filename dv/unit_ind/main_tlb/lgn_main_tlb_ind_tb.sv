@@ -4,7 +4,6 @@ module lgn_main_tlb_ind_tb;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned NUM_CTX = 16;
   localparam int unsigned INVAL_LIMIT = 6000;
-  localparam int unsigned WALK_MIN_CYCLES = 12;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -629,12 +628,12 @@ module lgn_main_tlb_ind_tb;
           pm = pinned_match(r);
           if (pm >= 0 && !entries[pm].dead)
             fail($sformatf("op %0d missed a pinned entry %p", r.seq, entries[pm].e));
-          // the walker has eight slots and each walk reads memory, so at most eight fills are owed and none comes sooner
-          if (walker_fills && !w.stale && $urandom_range(99) < 70 && fill_queue.size() < WALK_SLOTS) begin
+          // results may come one a cycle, and one that finds the fill queue full is dropped, which the model allows
+          if (walker_fills && !w.stale && $urandom_range(99) < 70) begin
             automatic queued_fill_t qf;
             qf.fill.entry = truth(int'(w.ctx_idx), w.req.req.vpn[TAG_VPN_W-1:0]);
             qf.fill.ctx_idx = w.ctx_idx;
-            qf.due = cycle + $urandom_range(WALK_MIN_CYCLES, 40);
+            qf.due = cycle + $urandom_range(3, 40);
             fill_queue.push_back(qf);
           end
         end
