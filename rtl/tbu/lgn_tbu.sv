@@ -29,7 +29,8 @@ module lgn_tbu
   if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_utlb_size_check
     $error("lgn_tbu: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES, lgn_pkg::UTLB_ENTRIES);
   end
-  if ((MB_DEPTH < 2) || (MB_DEPTH > lgn_pkg::MB_DEPTH) || (MB_DEPTH > (1 << MB_IDX_W))) begin : g_mb_size_check
+  if ((MB_DEPTH < 2) || (MB_DEPTH > lgn_pkg::MB_DEPTH) || (MB_DEPTH > (1 << MB_IDX_W)))
+  begin : g_mb_size_check
     $error("lgn_tbu: MB_DEPTH %0d is outside 2 to %0d", MB_DEPTH, lgn_pkg::MB_DEPTH);
   end
   if ((DS_OUTSTANDING < 2) || (DS_OUTSTANDING > lgn_pkg::DS_OUTSTANDING)) begin : g_ds_size_check
@@ -108,6 +109,7 @@ module lgn_tbu
 
   // the registered lookup of AR and AW, one cycle after their handshake
   logic utlb_busy;
+  logic [PF_DIST_W-1:0] pf_dist_q;
   logic [1:0] late_fire;
   logic [1:0] late_hit;
   lookup_t late_query[2];
@@ -211,7 +213,7 @@ module lgn_tbu
       .fill_access_i      (rsp_entry.query.access),
       .inval_valid_i      (inval),
       .inval_i            (xreq.rsp.inval),
-      .page_ahead_i       (ctl.pf_dist),
+      .page_ahead_i       (pf_dist_q),
       .new_page_o         (new_page),
       .new_page_from_hit_o(new_page_from_hit),
       .hit_page_query_o   (hit_page_query),
@@ -250,13 +252,22 @@ module lgn_tbu
       .busy_o         (mb_busy)
   );
 
+  // the prefetch distance, a configuration, taken through a register ahead of the page adders
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pf_dist_q <= '0;
+    end else begin
+      pf_dist_q <= ctl.pf_dist;
+    end
+  end
+
   // Next-page prefetch, one pending per channel, triggered by the registered lookup or a fill.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       prefetch_valid_q <= '0;
     end else begin
       for (int ch = 0; ch < 2; ch++) begin
-        if (new_page[ch] && (ctl.pf_dist != '0)) begin
+        if (new_page[ch] && (pf_dist_q != '0)) begin
           prefetch_valid_q[ch] <= 1'b1;
         end else if (prefetch_take[ch]) begin
           prefetch_valid_q[ch] <= 1'b0;

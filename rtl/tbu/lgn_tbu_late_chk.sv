@@ -23,7 +23,6 @@ module lgn_tbu_late_chk
     input logic [                  1:0]      late_fast,
     input logic [        TBL_DEPTH-1:0]      issued,
     input logic                              flip,
-    input logic [                  1:0]      table_load,
     input logic [        TBL_DEPTH-1:0]      chosen          [2],
     input logic [                  1:0]      fast_load,
     input logic [        TBL_DEPTH-1:0]      same_id         [2],
@@ -31,8 +30,8 @@ module lgn_tbu_late_chk
     // registered lookup and miss-buffer allocation
     input logic [                  1:0]      late_fire,
     input logic [                  1:0]      alloc_gnt,
-    input logic [                  2:0]      match,
-    input logic [         MB_IDX_W-1:0]      match_slot      [3],
+    input logic [                  1:0]      match,
+    input logic [         MB_IDX_W-1:0]      match_slot      [2],
     input logic                              answer,
     input logic [         MB_IDX_W-1:0]      rsp_slot,
 
@@ -99,7 +98,7 @@ module lgn_tbu_late_chk
     else $error("channel %0d: an entry loaded at its handshake did not become issued", ch);
 
     // an entry whose lookup is not resolved never issues downstream
-    assert property (table_load[ch] |-> ((chosen[ch] & table_new) == '0))
+    assert property ((chosen[ch] & table_new) == '0)
     else $error("channel %0d issued an entry before its registered lookup", ch);
 
     // a same-ID transaction of the next cycle does not pass one whose lookup is not resolved,
@@ -124,12 +123,23 @@ module lgn_tbu_late_chk
     else $error("table entry %0d is new with no registered lookup", i);
   end
 
-  // a registered lookup never waits on a miss-buffer entry that this cycle's answer frees, as a
-  // fill for the same page may land between the handshake and the registered stage
-  for (genvar port = 0; port < 3; port++) begin : g_match
-    assert property (match[port] && answer |-> (match_slot[port] != rsp_slot))
-    else $error("lookup port %0d matched the entry being answered", port);
+  // A registered lookup never waits on a miss-buffer entry that this cycle's answer frees, as a
+  // fill for the same page may land between the handshake and the registered stage: it goes back
+  // to its lookup.
+  for (genvar ch = 0; ch < 2; ch++) begin : g_answered
+    logic requeued_q;
+    logic [TBL_IDX_W-1:0] requeued_index_q;
+    always_ff @(posedge clk_i) begin
+      requeued_q <= late_pending[ch] && !late_hit[ch] && match[ch] && answer &&
+          (match_slot[ch] == rsp_slot);
+      requeued_index_q <= late_index[ch];
+    end
 
+    assert property (requeued_q |-> table_lookup_state[requeued_index_q])
+    else $error("channel %0d waits on the miss-buffer entry answered with its lookup", ch);
+  end
+
+  for (genvar port = 0; port < 3; port++) begin : g_match
     // at most one micro-TLB entry matches a lookup
     assert property ($onehot0(port_match[port]))
     else $error("lookup port %0d matched several micro-TLB entries", port);

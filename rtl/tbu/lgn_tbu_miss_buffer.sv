@@ -138,13 +138,14 @@ module lgn_tbu_miss_buffer
     prefetch_room_o = (count > 1);
   end
 
+  // A pending entry for the page, matched from registers alone: an entry answered in this cycle
+  // still matches, and the table sends a transaction that matched it back to its lookup.
   always_comb begin
     for (int port = 0; port < LOOKUP_PORTS; port++) begin
       match_hit_o[port]  = 1'b0;
       match_slot_o[port] = '0;
       for (int s = MB_DEPTH - 1; s >= 0; s--) begin
         if (((state_q[s] == MB_QUEUED) || (state_q[s] == MB_SENT)) &&
-            !(answer && (rsp_slot == SLOT_W'(s))) &&
             (entry_q[s].query.tag == match_tag_i[port])) begin
           match_hit_o[port]  = 1'b1;
           match_slot_o[port] = MB_IDX_W'(s);

@@ -186,6 +186,12 @@ module lgn_tbu_order
   // answer for the waiting entries
   logic answer;
   logic flip;
+
+  // A lookup that matched the miss-buffer entry answered in this cycle does not wait on it, as
+  // the answer passes now: it looks up again, and finds the fill in the micro-TLB.
+  function automatic logic answer_on(input logic [SLOT_W-1:0] slot);
+    return answer && (slot == rsp_slot);
+  endfunction
   vec_t answer_wait;
   vec_t answer_use;
   vec_t answer_owner;
@@ -210,7 +216,6 @@ module lgn_tbu_order
   vec_t candidate[2];
   vec_t ready_chosen[2];
   vec_t owner_direct[2];
-  vec_t chosen[2];
   logic [TBL_IDX_W-1:0] unused_chosen_index[2];
   logic [1:0] ready_any;
   logic [1:0] owner_any;
@@ -233,7 +238,6 @@ module lgn_tbu_order
       end
       owner_any[ch] = |owner_direct[ch];
       candidate_any[ch] = ready_any[ch] || owner_any[ch];
-      chosen[ch] = ready_any[ch] ? ready_chosen[ch] : owner_direct[ch];
     end
   end
 
@@ -285,6 +289,18 @@ module lgn_tbu_order
     for (int i = 0; i < TBL_DEPTH; i++) begin
       if (answer_wait[i] && owner_q[i]) begin
         owner_ax = owner_ax | ax_view[i];
+      end
+    end
+  end
+
+  // The entry issued from the table, per entry without the OR over the owners, which only the
+  // downstream load needs: with no ready entry the owner is the one chosen.
+  vec_t issue_now[2];
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        issue_now[ch][i] = dn_room_i[ch] &&
+            (ready_any[ch] ? ready_chosen[ch][i] : owner_direct[ch][i]);
       end
     end
   end
@@ -427,7 +443,8 @@ module lgn_tbu_order
         late_state[ch] = OS_ISSUED;
       end else if (late_hit_i[ch]) begin
         late_state[ch] = flip ? OS_LOOKUP : OS_READY;
-      end else if (late_match_i[ch] || late_gnt_i[ch]) begin
+      end else if ((late_match_i[ch] && !answer_on(SLOT_W'(late_match_slot_i[ch]))) ||
+                   late_gnt_i[ch]) begin
         late_state[ch] = OS_WAIT;
       end else begin
         late_state[ch] = OS_LOOKUP;
@@ -450,7 +467,8 @@ module lgn_tbu_order
           if (lookup_grant[i]) begin
             if (lookup_hit_i) begin
               state_d[i] = OS_READY;
-            end else if (lookup_match_i || lookup_gnt_i) begin
+            end else if ((lookup_match_i && !answer_on(SLOT_W'(lookup_match_slot_i))) ||
+                         lookup_gnt_i) begin
               state_d[i] = OS_WAIT;
             end
           end
@@ -487,7 +505,7 @@ module lgn_tbu_order
         default: ;
       endcase
       for (int ch = 0; ch < 2; ch++) begin
-        if (table_load[ch] && chosen[ch][i]) begin
+        if (issue_now[ch][i]) begin
           state_d[i] = OS_ISSUED;
         end
       end
@@ -568,7 +586,7 @@ module lgn_tbu_order
           end
         end
         for (int ch = 0; ch < 2; ch++) begin
-          if (table_load[ch] && chosen[ch][i]) begin
+          if (issue_now[ch][i]) begin
             epoch_q[i] <= current_epoch_q;
           end
         end

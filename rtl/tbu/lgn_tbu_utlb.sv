@@ -48,7 +48,8 @@ module lgn_tbu_utlb
 
   // sizes the logic supports
   if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_entries_check
-    $error("lgn_tbu_utlb: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES, lgn_pkg::UTLB_ENTRIES);
+    $error("lgn_tbu_utlb: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES,
+           lgn_pkg::UTLB_ENTRIES);
   end
   if ((CTX_SLOTS < 2) || (CTX_SLOTS > UTLB_ENTRIES)) begin : g_slots_check
     $error("lgn_tbu_utlb: CTX_SLOTS %0d is outside 2 to UTLB_ENTRIES", CTX_SLOTS);
@@ -72,6 +73,7 @@ module lgn_tbu_utlb
   logic [UTLB_ENTRIES-1:0][CTX_SLOTS-1:0] slot_q;
   logic [UTLB_ENTRIES-1:0] bypass_q;
   logic [IDX_W-1:0] victim_ptr_q;
+  logic [IDX_W-1:0] victim;
   ctx_tag_t [CTX_SLOTS-1:0] ctx_q;
   logic [SLOT_IDX_W-1:0] ctx_ptr_q;
 
@@ -159,6 +161,7 @@ module lgn_tbu_utlb
   endfunction
 
   line_t port_entry[LOOKUP_PORTS];
+  logic [IDX_W-1:0] port_index[2];
   page_parts_t hit_parts[2];
   page_parts_t filter_parts[2];
   always_comb begin
@@ -167,6 +170,16 @@ module lgn_tbu_utlb
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
         if (port_match[port][e]) begin
           port_entry[port] = port_entry[port] | entry_q[e];
+        end
+      end
+    end
+
+    // the entry that AR and AW hit, read again from the array for the filter load
+    for (int ch = 0; ch < 2; ch++) begin
+      port_index[ch] = '0;
+      for (int e = 0; e < UTLB_ENTRIES; e++) begin
+        if (port_match[ch][e]) begin
+          port_index[ch] = port_index[ch] | IDX_W'(e);
         end
       end
     end
@@ -225,7 +238,9 @@ module lgn_tbu_utlb
   logic [1:0] late_entry_hit_q;
   logic late_inval_q;
   lookup_t late_query_q[2];
-  line_t late_entry_q[2];
+  logic [IDX_W-1:0] late_index_q[2];
+  logic late_fill_q;
+  logic [IDX_W-1:0] late_victim_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -233,21 +248,24 @@ module lgn_tbu_utlb
       late_hit_q <= '0;
       late_entry_hit_q <= '0;
       late_inval_q <= 1'b0;
+      late_fill_q <= 1'b0;
     end else begin
       late_fire_q <= channel_fire_i;
       late_hit_q <= channel_fire_i & hit_o[1:0];
       late_entry_hit_q <= channel_fire_i & ~filter_match & {|port_match[1], |port_match[0]};
       late_inval_q <= inval_valid_i;
+      late_fill_q <= fill_valid_i;
     end
   end
 
+  // taken every cycle and read only after a handshake, so that the query flops are the same as
+  // the table's staged copy of the address and synthesis keeps one of them
   always_ff @(posedge clk_i) begin
     for (int ch = 0; ch < 2; ch++) begin
-      if (channel_fire_i[ch]) begin
-        late_query_q[ch] <= query_i[ch];
-        late_entry_q[ch] <= port_entry[ch];
-      end
+      late_query_q[ch] <= query_i[ch];
+      late_index_q[ch] <= port_index[ch];
     end
+    late_victim_q <= victim;
   end
 
   assign late_fire_o  = late_fire_q;
@@ -308,7 +326,6 @@ module lgn_tbu_utlb
   end
 
   // victim: first free entry, else the round-robin pointer
-  logic [IDX_W-1:0] victim;
   always_comb begin
     victim = victim_ptr_q;
     for (int e = UTLB_ENTRIES - 1; e >= 0; e--) begin
@@ -425,7 +442,10 @@ module lgn_tbu_utlb
   logic [1:0] load_from_fill;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      load_from_hit[ch]  = late_entry_hit_q[ch] && !late_inval_q && !inval_valid_i;
+      // the entry is read from the array one cycle on, unless a fill of the handshake cycle
+      // wrote over it or it is no longer valid, which only skips the load
+      load_from_hit[ch]  = late_entry_hit_q[ch] && !late_inval_q && !inval_valid_i &&
+          valid_q[late_index_q[ch]] && !(late_fill_q && (late_victim_q == late_index_q[ch]));
       load_from_fill[ch] = fill_valid_i && fill_filter_i[ch];
     end
   end
@@ -445,30 +465,28 @@ module lgn_tbu_utlb
     for (int ch = 0; ch < 2; ch++) begin
       if (load_from_hit[ch]) begin
         filter_q[ch].tag <= late_query_q[ch].tag;
-        filter_q[ch].priv_seen <= late_entry_q[ch].priv_seen;
-        filter_q[ch].xlate <= late_entry_q[ch].xlate;
+        filter_q[ch].priv_seen <= entry_q[late_index_q[ch]].priv_seen;
+        filter_q[ch].xlate <= entry_q[late_index_q[ch]].xlate;
       end else if (load_from_fill[ch]) begin
         filter_q[ch] <= fill_i;
       end
     end
   end
 
-  // page number plus a small distance, with a prefix carry instead of a ripple
+  // Page number plus a small distance. The upper part plus one is formed from the page number
+  // alone and chosen by the carry of the low part, so that the distance, a configuration input,
+  // only reaches the choice.
   localparam int unsigned UPPER_W = VPN_W - PF_DIST_W;
 
   function automatic logic [VPN_W-1:0] page_ahead(input logic [VPN_W-1:0] vpn,
                                                   input logic [PF_DIST_W-1:0] distance);
     logic [PF_DIST_W:0] low;
     logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] ones_below;
+    logic [UPPER_W-1:0] upper_plus;
     low = {1'b0, vpn[PF_DIST_W-1:0]} + {1'b0, distance};
     upper = vpn[VPN_W-1:PF_DIST_W];
-    ones_below = {upper[UPPER_W-2:0], 1'b1};
-    for (int shift = 1; shift < UPPER_W; shift = shift * 2) begin
-      ones_below = ones_below & ((ones_below << shift) | UPPER_W'((1 << shift) - 1));
-    end
-    upper = upper ^ (ones_below & {UPPER_W{low[PF_DIST_W]}});
-    return {upper, low[PF_DIST_W-1:0]};
+    upper_plus = upper + 1'b1;
+    return {low[PF_DIST_W] ? upper_plus : upper, low[PF_DIST_W-1:0]};
   endfunction
 
   // Prefetch trigger, with the access of the transaction that entered the page: a hit from the
