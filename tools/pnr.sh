@@ -11,6 +11,11 @@ libs=("$@")
 
 repo=$(pwd)
 max_cells=${PNR_MAX_CELLS:-40000}
+read -r -a parameters <<<"${PNR_PARAMS:-}"
+parameter_words=()
+for parameter in "${parameters[@]}"; do
+  parameter_words+=(-G "$parameter")
+done
 summary="$build/pnr/summary.txt"
 
 # one line of the summary, kept beside the unit's own results
@@ -56,7 +61,7 @@ run_unit() {
 
   # synthesis of the unit alone
   echo "pnr: $unit synthesis"
-  if ! (cd "$sources" && gatesyn "$repo/tools/synth.tcl" "$top" "$files" "$repo/syn/lgn_iommu.sdc" \
+  if ! (cd "$sources" && SYNTH_PARAMETERS="${parameters[*]}" gatesyn "$repo/tools/synth.tcl" "$top" "$files" "$repo/syn/lgn_iommu.sdc" \
     "$synth" "$jobs" "${libs[@]}") >"$synth/synth.log" 2>&1; then
     fail_unit "$unit" synthesis "$synth/synth.log"
     return 1
@@ -116,7 +121,7 @@ run_unit() {
   for lib in "${libs[@]}"; do
     lib_words+=(--lib "$lib")
   done
-  if ! (cd "$sources" && gatesyn ref --top "$top" "${lib_words[@]}" -D LGN_ASAP7_MACROS -D LGN_ASAP7_CELLS \
+  if ! (cd "$sources" && gatesyn ref --top "$top" "${parameter_words[@]}" "${lib_words[@]}" -D LGN_ASAP7_MACROS -D LGN_ASAP7_CELLS \
     --findings "$equivalence/in/ref.found" -o "$equivalence/in/ref.v" -f "$files") \
     >"$equivalence/ref.log" 2>&1; then
     row[equivalence]=error

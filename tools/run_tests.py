@@ -24,7 +24,7 @@ REQUIRED = {
     "svtb": ("toplevel", "filelist"),
     "pytest": ("tests",),
 }
-OPTIONAL = ("pythonpath", "seed", "known_issue", "timeout", "plusargs", "random_init")
+OPTIONAL = ("pythonpath", "seed", "known_issue", "timeout", "plusargs", "random_init", "parameters")
 DEFAULT_TIMEOUT = 600
 
 # poppy options
@@ -65,6 +65,10 @@ class Suite:
         self.pythonpath = [p for p in re.split(r"[:\s]+", keys.get("pythonpath", "")) if p]
         self.plusargs = keys.get("plusargs", "").split()
         self.random_init = keys.get("random_init", "").split()
+        self.parameters = keys.get("parameters", "").split()
+        for parameter in self.parameters:
+            if not re.fullmatch(r"[A-Za-z_]\w*=\S+", parameter):
+                raise SuiteError(f"parameters must be NAME=VALUE words, not {parameter!r}")
         try:
             self.seed = int(keys.get("seed", "1"), 0)
             self.timeout = int(keys.get("timeout", str(DEFAULT_TIMEOUT)), 0)
@@ -293,6 +297,12 @@ class Runner:
         target.write_text("\n".join(lines) + "\n", encoding="utf-8")
         return target, lines
 
+    def poppy_parameters(self, suite):
+        words = []
+        for parameter in suite.parameters:
+            words += ["-G", parameter]
+        return words
+
     def poppy_random_init(self, suite):
         words = []
         for module in suite.random_init:
@@ -308,8 +318,10 @@ class Runner:
         if self.simulator == "verilator":
             verilator = os.environ.get("VERILATOR", "verilator")
             command = [verilator, "--lint-only", "--timing", "-Wno-fatal", "--top-module", suite.toplevel, "-f", files]
+            command += [f"-G{parameter}" for parameter in suite.parameters]
         else:
             command = [POPPY, "sim", "-f", files, "--top", suite.toplevel, "--lint-only"]
+            command += self.poppy_parameters(suite)
         code = self.checked_run(command, folder, self.environment(suite, folder), log, deadline, "compile")
         if code != 0:
             outcome.tests.append((suite.name, "fail", first_error(log, code)))
@@ -320,7 +332,7 @@ class Runner:
         files, _ = self.filelist(suite, folder)
         log = folder / "sim.log"
         command = [POPPY, "sim", "-f", files, "--top", suite.toplevel, "--seed", str(suite.seed)]
-        command += self.poppy_random_init(suite) + suite.plusargs
+        command += self.poppy_parameters(suite) + self.poppy_random_init(suite) + suite.plusargs
         code = self.checked_run(command, folder, self.environment(suite, folder), log, deadline, "simulation")
         failures = [
             line.strip()
@@ -363,7 +375,7 @@ class Runner:
             POPPY, "sim", "-f", files, "--top", suite.toplevel, "--seed", str(suite.seed),
             "--timescale", POPPY_TIMESCALE, "-vpi", config["vpi_icarus"],
         ]
-        command += self.poppy_random_init(suite) + suite.plusargs
+        command += self.poppy_parameters(suite) + self.poppy_random_init(suite) + suite.plusargs
         env = self.cocotb_environment(suite, folder)
         code = self.checked_run(command, folder, env, folder / "sim.log", deadline, "simulation")
         self.finish_cocotb(folder, outcome, code)
@@ -381,6 +393,7 @@ class Runner:
             "--assert", "--timing", "-Wno-fatal", "--timescale", POPPY_TIMESCALE,
             "--x-assign", "unique", "--x-initial", "unique",
         ]
+        command += [f"-G{parameter}" for parameter in suite.parameters]
         command += shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
         command += ["-f", files, Path(config["share"]) / "lib" / "verilator" / "verilator.cpp"]
         env = self.cocotb_environment(suite, folder)

@@ -16,14 +16,23 @@ SYNTH_LIBS = \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/fakeram_256x128.lib
 
-# elab: gatesyn lint with the chip rules
+# elab: gatesyn lint with the chip rules, at the shipped sizes and at REDUCED_PARAMS of the Makefile
 ELAB_RECORD = $(BUILD)/elab/run.json
+ELAB_REDUCED_RECORD = $(BUILD)/elab/reduced.json
+
+define ELAB_RUN
+rm -f $(1); \
+status=0; \
+$(GATESYN) --run-record $(1) lint --top $(TOP) $(addprefix -G ,$(3)) --rules chip --no-latches \
+  --blackbox $(CLOCK_GATE) -f $(RTL_FILES) 2>&1 | tee $(2) || status=$$?; \
+$(PYTHON) tools/verdict.py $(4) $(1) $$status || failed="$$failed $(4)"
+endef
+
 define ELAB_CMD
-@rm -f $(ELAB_RECORD)
-@status=0; \
-$(GATESYN) --run-record $(ELAB_RECORD) lint --top $(TOP) --rules chip --no-latches \
-  --blackbox $(CLOCK_GATE) -f $(RTL_FILES) 2>&1 | tee $(BUILD)/elab/elab.log || status=$$?; \
-$(PYTHON) tools/verdict.py elab $(ELAB_RECORD) $$status
+@failed=""; \
+$(call ELAB_RUN,$(ELAB_RECORD),$(BUILD)/elab/elab.log,,elab); \
+$(call ELAB_RUN,$(ELAB_REDUCED_RECORD),$(BUILD)/elab/reduced.log,$(REDUCED_PARAMS),elab-reduced); \
+test -z "$$failed"
 endef
 
 # synth: full size at the slow corner
@@ -43,7 +52,7 @@ PNR_UNIT ?= $(PNR_UNITS)
 
 define PNR_CMD
 @test -d "$(FLOW_HOME)/platforms/asap7" || { echo "pnr: FLOW_HOME does not hold the asap7 platform" >&2; exit 1; }
-bash tools/pnr.sh $(BUILD) $(RTL_FILES) $(JOBS) "$(PNR_UNIT)" $(SYNTH_LIBS)
+PNR_PARAMS="$(PNR_PARAMS)" bash tools/pnr.sh $(BUILD) $(RTL_FILES) $(JOBS) "$(PNR_UNIT)" $(SYNTH_LIBS)
 endef
 
 # gatesim: the netlist of synth on the simulator with the kit's cell models, from unknown state
