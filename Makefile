@@ -15,6 +15,11 @@ PYTHON ?= $(if $(wildcard venv/bin/python),venv/bin/python,python3)
 VERILATOR ?= verilator
 SLANG ?= slang
 
+# small values of every unit size, read by lint and elab besides the shipped defaults,
+# so that a size parameter that does not reach its user fails the build
+REDUCED_PARAMS ?= UTLB_ENTRIES=8 MB_DEPTH=4 DS_OUTSTANDING=8 CTX_ENTRIES=4 CTX_MB_DEPTH=17 \
+  TLB_SETS=64 SP_ENTRIES=4 TLB_FILLQ_DEPTH=4 WC_ENTRIES=4 WALK_SLOTS=2
+
 include tools/tools.mk
 
 .PHONY: help lint test elab model synth pnr gatesim coverage formal mutants clean
@@ -43,6 +48,12 @@ lint: $(RTL_FILES) $(SIM_FILES) $(LINT_WAIVERS)
 	    --Mdir $(BUILD)/lint/obj $(LINT_WAIVERS) -f $$files || failed="$$failed verilator:$$files"; \
 	  echo "lint: slang on $$files"; \
 	  $(SLANG) --quiet -Werror --error-limit=0 --top $(TOP) -f $$files || failed="$$failed slang:$$files"; \
+	  echo "lint: verilator -Wall on $$files, reduced sizes"; \
+	  $(VERILATOR) --lint-only --quiet -Wall --assert --top-module $(TOP) $(addprefix -G,$(REDUCED_PARAMS)) \
+	    --Mdir $(BUILD)/lint/obj $(LINT_WAIVERS) -f $$files || failed="$$failed verilator-reduced:$$files"; \
+	  echo "lint: slang on $$files, reduced sizes"; \
+	  $(SLANG) --quiet -Werror --error-limit=0 --top $(TOP) $(addprefix -G,$(REDUCED_PARAMS)) \
+	    -f $$files || failed="$$failed slang-reduced:$$files"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "lint: fail ($${failed# })"; exit 1; fi; \
 	echo "lint: pass"
