@@ -87,14 +87,18 @@ module lgn_tbu_utlb
     return ctx;
   endfunction
 
-  // Page-number bits below the page size, in three groups of nine, from the size of the entry.
-  function automatic logic [26:0] low_of(input page_size_e size);
-    logic [26:0] low;
-    low[8:0]   = {9{size != PAGE_4K}};
-    low[17:9]  = {9{(size == PAGE_1G) || (size == PAGE_512G)}};
-    low[26:18] = {9{size == PAGE_512G}};
-    return low;
+  // Page-number bits below the page size, in three groups of nine. Each entry keeps its three
+  // groups in flops of their own from the fill, so that a size bit does not fan out through a
+  // decoder to every compare of every port.
+  function automatic logic [2:0] groups_of(input page_size_e size);
+    return {size == PAGE_512G, (size == PAGE_1G) || (size == PAGE_512G), size != PAGE_4K};
   endfunction
+
+  function automatic logic [26:0] low_of(input logic [2:0] groups);
+    return {{9{groups[2]}}, {9{groups[1]}}, {9{groups[0]}}};
+  endfunction
+
+  logic [UTLB_ENTRIES-1:0][2:0] low_q;
 
   // contexts of the lookups against the slots
   logic [CTX_SLOTS-1:0] ctx_hit[LOOKUP_PORTS];
@@ -116,7 +120,7 @@ module lgn_tbu_utlb
         if (bypass_q[e]) begin
           same_page = (query_i[port].tag.vpn[VPN_W-1:PA_W-PAGE_W] == '0);
         end else begin
-          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(entry_q[e].xlate.size))) ==
+          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(low_q[e]))) ==
                        entry_q[e].vpn);
         end
         port_match[port][e] = valid_q[e] && same_page && (|(slot_q[e] & ctx_hit[port])) &&
@@ -191,7 +195,7 @@ module lgn_tbu_utlb
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
         if (port_match[ch][e]) begin
           entry_parts = entry_parts |
-              parts_of(bypass_q[e], low_of(entry_q[e].xlate.size), entry_q[e].xlate.ppn);
+              parts_of(bypass_q[e], low_of(low_q[e]), entry_q[e].xlate.ppn);
         end
       end
       hit_parts[ch] = filter_match[ch] ? filter_parts[ch] : entry_parts;
@@ -353,7 +357,7 @@ module lgn_tbu_utlb
     fill_bypass = (fill_i.xlate.kind == KIND_BYPASS);
     for (int e = 0; e < UTLB_ENTRIES; e++) begin
       logic [VPN_W-1:0] keep;
-      keep = ~VPN_W'(low_of(entry_q[e].xlate.size) | fill_low);
+      keep = ~VPN_W'(low_of(low_q[e]) | fill_low);
       overlap[e] = (|(slot_q[e] & fill_ctx_eq)) && (bypass_q[e] || fill_bypass ||
           ((entry_q[e].vpn & keep) == (fill_line.vpn & keep)));
     end
@@ -427,6 +431,7 @@ module lgn_tbu_utlb
       entry_q[victim]  <= fill_line;
       slot_q[victim]   <= fill_slot;
       bypass_q[victim] <= (fill_i.xlate.kind == KIND_BYPASS);
+      low_q[victim]    <= groups_of(fill_i.xlate.size);
       for (int s = 0; s < CTX_SLOTS; s++) begin
         if (first_free[s]) begin
           ctx_q[s] <= ctx_of(fill_i.tag.did, fill_i.tag.pid);
