@@ -1,0 +1,30 @@
+bind lgn_ctx_cache lgn_ctx_cache_formal_chk #(
+    .CTX_MB_DEPTH(CTX_MB_DEPTH)
+) u_formal_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .inval_now   (inval_now),
+    .walk_busy   (walk_busy),
+    .walk_start  (walk_start),
+    .walk_done   (walk_done),
+    .walk_fill   (walk_fill),
+    .walk_did    (walk_did),
+    .rd_valid    (mem_rd.req_valid),
+    .rd_ready    (mem_rd.req_ready),
+    .rd_beats    (mem_rd.req_beats),
+    .rd_rsp_valid(mem_rd.rsp_valid),
+    .rd_rsp_last (mem_rd.rsp_last),
+    .stage_valid (stage_valid),
+    .stage_miss  (stage_miss),
+    .stage_req   (stage_req),
+    .park_idx    (park_idx),
+    .take_replay (take_replay),
+    .replay_idx  (replay_idx),
+    .mb_used     (mb_used),
+    .mb_wait     (mb_wait),
+    .mb_ready    (mb_ready),
+    .start_idx   (start_idx),
+    .start_did   (start_did),
+    .start_pid   (start_pid),
+    .mb_req      (mb_req)
+);
