@@ -254,8 +254,12 @@ background scan have cleared every matching entry. The scan uses the
 slots that lookups leave free and at least one slot in four. A second
 invalidation waits for the active one to finish.
 
-A miss goes to the walker with its context. Replacement uses tree-PLRU
-and never chooses a pinned way.
+A miss goes to the walker with its context. A fill takes the lowest
+invalid way of its set. In a full set it takes the tree-PLRU way (bit 2
+of the set's PLRU bits picks the upper half when set, bit 0 then picks
+way 3 over way 2 and bit 1 way 1 over way 0), and when that way is
+pinned, the lowest unpinned way. A hit or a fill points the bits away
+from the way it used.
 
 Walker and walk cache
 ~~~~~~~~~~~~~~~~~~~~~
