@@ -1,6 +1,11 @@
 module lgn_main_tlb_flat
   import lgn_pkg::*;
-(
+#(
+    // layout sizes, the largest that keep the unit under 40,000 cells
+    parameter int unsigned TLB_SETS        = 256,
+    parameter int unsigned SP_ENTRIES      = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  op_in_valid,
@@ -49,7 +54,11 @@ module lgn_main_tlb_flat
   assign inval_out_valid = inval_out.valid;
   assign inval_out_data = inval_out.data;
 
-  lgn_main_tlb u_unit (
+  lgn_main_tlb #(
+      .TLB_SETS       (TLB_SETS),
+      .SP_ENTRIES     (SP_ENTRIES),
+      .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH)
+  ) u_unit (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .op_in     (op_in),

@@ -1,6 +1,10 @@
 module lgn_ptw_flat
   import lgn_pkg::*;
-(
+#(
+    // layout sizes, the largest that keep the unit under 40,000 cells
+    parameter int unsigned WALK_SLOTS       = 4,
+    parameter int unsigned WALK_QUEUE_DEPTH = lgn_pkg::WALK_QUEUE_DEPTH
+) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
     input  logic                   walk_in_valid,
@@ -35,7 +39,10 @@ module lgn_ptw_flat
   assign inval_in.valid = inval_in_valid;
   assign inval_in.data  = inval_in_data;
 
-  lgn_ptw u_unit (
+  lgn_ptw #(
+      .WALK_SLOTS      (WALK_SLOTS),
+      .WALK_QUEUE_DEPTH(WALK_QUEUE_DEPTH)
+  ) u_unit (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .walk_in (walk_in),

@@ -1,6 +1,11 @@
 module lgn_tbu_flat
   import lgn_pkg::*;
-(
+#(
+    // layout sizes, the largest that keep the unit under 40,000 cells
+    parameter int unsigned UTLB_ENTRIES   = 8,
+    parameter int unsigned MB_DEPTH       = 8,
+    parameter int unsigned DS_OUTSTANDING = 8
+) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
            lgn_axi_if.slave                     up,
@@ -100,7 +105,11 @@ module lgn_tbu_flat
   assign dn.r_valid = dn_r_valid;
   assign dn_r_ready = dn.r_ready;
 
-  lgn_tbu u_unit (
+  lgn_tbu #(
+      .UTLB_ENTRIES  (UTLB_ENTRIES),
+      .MB_DEPTH      (MB_DEPTH),
+      .DS_OUTSTANDING(DS_OUTSTANDING)
+  ) u_unit (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
       .up    (up),
