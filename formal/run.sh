@@ -13,11 +13,16 @@ rm -f "$out"/*.status
 # one run per task of every harness
 prove() {
   local name=$1 task=$2
-  local folder="$out/${name}_${task}" start end code status
+  local folder="$out/${name}_${task}" start end code status own task_limit=$limit
   local args=(-f -d "$folder" "$name.sby")
   [ "$task" = prove ] || args+=("$task")
+  # a harness may set a longer limit with its own timeout option
+  own="$(sed -n 's/^timeout[[:space:]]\+\([0-9]\+\)[[:space:]]*$/\1/p' "$here/$name/$name.sby" | head -n 1)"
+  if [ -n "$own" ] && [ "$own" -gt "$task_limit" ]; then
+    task_limit=$own
+  fi
   start=$(date +%s%N)
-  (cd "$here/$name" && timeout "$limit" sby "${args[@]}" >"$folder.log" 2>&1)
+  (cd "$here/$name" && timeout "$task_limit" sby "${args[@]}" >"$folder.log" 2>&1)
   code=$?
   end=$(date +%s%N)
   case $code in
