@@ -36,7 +36,7 @@ module lgn_ctx_cache_formal_chk
   localparam int unsigned TAG_W = STALL_TAG_W + 1;
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned WALK_READS = 3;
-  localparam int unsigned MISS_WALKS = CTX_MB_DEPTH + 1;
+  localparam int unsigned MISS_WALKS = CTX_MB_DEPTH;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -170,7 +170,7 @@ module lgn_ctx_cache_formal_chk
     assert property (lost_start < int'(CTX_MB_DEPTH))
     else $error("waiting miss-buffer entry %0d passed over by %0d walks", i, lost_start);
 
-    // at most MB_DEPTH + 1 walks of at most three reads each
+    // at most CTX_MB_DEPTH walks of at most three reads each
     a_miss_walks :
     assert property (mb_used[i] |-> miss_walks <= int'(MISS_WALKS))
     else $error("miss in entry %0d waited for %0d directory walks", i, miss_walks);

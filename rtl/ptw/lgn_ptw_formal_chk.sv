@@ -321,13 +321,29 @@ module lgn_ptw_formal_chk
   end
 
   logic kept;
+  logic one_place;
+  logic stale_slot;
   logic stale_inside;
   logic stale_queued;
 
   always_comb begin
     kept = 1'b1;
+    one_place = 1'b1;
+    stale_slot = 1'b1;
     stale_inside = 1'b0;
     stale_queued = 1'b0;
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      for (int w = 0; w < WAITERS; w++) begin
+        logic [TAG_W-1:0] tag;
+        tag = tag_of(waiters[i][w].req);
+        if (owned[i] && WAITER_W'(w) >= respond_index[i] &&
+            WAITER_COUNT_W'(w) < waiter_count[i] &&
+            !(place[tag] == T_SLOT && place_slot[tag] == SLOT_W'(i) &&
+              place_pos[tag] == WAITER_W'(w))) begin
+          one_place = 1'b0;
+        end
+      end
+    end
     for (int t = 0; t < TAGS; t++) begin
       if (place[t] == T_QUEUED && !queue_busy) begin
         kept = 1'b0;
@@ -341,6 +357,9 @@ module lgn_ptw_formal_chk
             ) != TAG_W'(t)) begin
           kept = 1'b0;
         end
+      end
+      if (place[t] == T_SLOT && place_stale[t] && !slot_q[place_slot[t]].stale) begin
+        stale_slot = 1'b0;
       end
       if (place[t] == T_ANSWER && !(rsp_valid && answer_tag == TAG_W'(t))) begin
         kept = 1'b0;
@@ -376,6 +395,14 @@ module lgn_ptw_formal_chk
   a_kept :
   assert property (kept)
   else $error("walk request lost between push and answer");
+
+  a_one_place :
+  assert property (one_place)
+  else $error("walk request in two waiter entries, or in one that is not its own");
+
+  a_stale_slot :
+  assert property (stale_slot)
+  else $error("request inside at an invalidation waits in a walk that is not stale");
 
   a_stale_held :
   assert property (stale_inside |-> ptw_stale)
