@@ -1123,6 +1123,8 @@ miss. A miss takes a miss-buffer entry and sends a translation request
 to the central pipeline, unless a request for the same device ID,
 process ID and 4 KiB page is already pending in the miss buffer. In that
 case the transaction waits on the pending entry and uses its answer.
+A miss-buffer entry has at most one request in the central pipeline at a
+time, from the cycle it is sent until the port accepts its answer.
 
 A waiting transaction sends its own request when the shared answer is
 a dropped prefetch, a fault, or a translation whose permissions do not

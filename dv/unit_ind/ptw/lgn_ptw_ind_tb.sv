@@ -745,8 +745,11 @@ module lgn_ptw_ind_tb;
       rsp_out.ready <= ($urandom_range(99) < rsp_ready_pct);
 
       // stimulus
+      // hold the head back while its port and slot still has a request inside, because a
+      // miss-buffer entry sends its next request only after the port accepted the last answer
       walk_in.valid <= 1'b0;
-      if (walk_queue.size() > 0 && open_requests() < MAX_OPEN) begin
+      if (walk_queue.size() > 0 && open_requests() < MAX_OPEN &&
+          find_request(walk_queue[0].req) < 0) begin
         walk_in.valid <= 1'b1;
         walk_in.data  <= walk_queue.pop_front();
       end
