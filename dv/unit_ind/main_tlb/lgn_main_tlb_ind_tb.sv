@@ -114,6 +114,7 @@ module lgn_main_tlb_ind_tb;
   } first_event_t;
   first_event_t first_expected[$];
   first_event_t first_seen[$];
+  int unsigned pred_cycles[$];
   int unsigned first_updates = 0;
   int unsigned sram_reads = 0;
   int unsigned lookups_seen = 0;
@@ -123,6 +124,7 @@ module lgn_main_tlb_ind_tb;
   int unsigned stat_invals = 0;
   int unsigned stat_fills = 0;
   int unsigned stat_pins = 0;
+  int unsigned stat_late_updates = 0;
 
   // stimulus knobs
   int unsigned op_gap_pct = 0;
@@ -445,6 +447,7 @@ module lgn_main_tlb_ind_tb;
     first_updates = 0;
     first_expected.delete();
     first_seen.delete();
+    pred_cycles.delete();
     foreach (credits_expected[p]) begin
       credits_expected[p] = 0;
       credits_seen[p] = 0;
@@ -665,6 +668,7 @@ module lgn_main_tlb_ind_tb;
       end
       if (pred_out.valid) begin
         automatic pred_update_t u = pred_out.data;
+        pred_cycles.push_back(cycle);
         if (u.set_seen_4k) begin
           seen_4k_updates[u.idx]++;
           pred_state[u.idx].seen_4k <= 1'b1;
@@ -889,13 +893,22 @@ module lgn_main_tlb_ind_tb;
     first_expected.sort() with (item.optional);
     foreach (first_expected[i]) begin
       int match = -1;
+      int unsigned window_end = first_expected[i].last_cycle;
+      // the update port carries one update a cycle and fills' sticky bits may hold it back,
+      // so every busy cycle of the port inside the window moves its end by one
+      foreach (pred_cycles[k])
+      if (pred_cycles[k] >= first_expected[i].first_cycle &&
+            pred_cycles[k] <= first_expected[i].last_cycle)
+        first_expected[i].last_cycle++;
       for (int k = 0; k < first_seen.size() && match < 0; k++)
       if (first_seen[k].idx == first_expected[i].idx && first_seen[k].first_2m == first_expected[i].first_2m &&
             first_seen[k].first_cycle >= first_expected[i].first_cycle &&
             first_seen[k].first_cycle <= first_expected[i].last_cycle)
         match = k;
-      if (match >= 0) first_seen.delete(match);
-      else if (!first_expected[i].optional)
+      if (match >= 0) begin
+        if (first_seen[match].first_cycle > window_end) stat_late_updates++;
+        first_seen.delete(match);
+      end else if (!first_expected[i].optional)
         fail($sformatf(
              "%s: second-probe hit of op %0d (cycles %0d to %0d) moved no predictor",
              name,
@@ -920,6 +933,7 @@ module lgn_main_tlb_ind_tb;
            ));
     first_expected.delete();
     first_seen.delete();
+    pred_cycles.delete();
     first_updates = 0;
     second_probe_hits = 0;
     if (busy) fail($sformatf("%s: busy_o high when idle", name));
@@ -1568,6 +1582,7 @@ module lgn_main_tlb_ind_tb;
 
     $display("main TLB: %0d hits, %0d walks, %0d fills, %0d invalidations, %0d pin hits",
              stat_hits, stat_walks, stat_fills, stat_invals, stat_pins);
+    $display("main TLB: %0d predictor updates held behind other updates", stat_late_updates);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
