@@ -44,12 +44,13 @@ def log_line(text):
 # builds
 
 class Build:
-    def __init__(self, kind, toplevel, filelist, random_init):
+    def __init__(self, kind, toplevel, filelist, random_init, parameters):
         self.kind = kind
         self.toplevel = toplevel
         self.filelist = filelist
         self.random_init = random_init
-        self.name = f"{kind}_{toplevel}"
+        self.parameters = parameters
+        self.name = "_".join([kind, toplevel] + [word.replace("=", "") for word in parameters])
         self.folder = None
         self.binary = None
         self.error = None
@@ -57,7 +58,8 @@ class Build:
 
 
 def build_key(suite):
-    return (suite.kind, suite.toplevel, suite.filelist)
+    # a suite at other sizes needs a build of its own, because Verilator fixes parameters at build time
+    return (suite.kind, suite.toplevel, suite.filelist, tuple(suite.parameters))
 
 
 def verilate(build, runner, jobs):
@@ -90,6 +92,7 @@ def verilate_checked(build, runner, jobs):
             "--cc", "--exe", "--vpi", "--public-flat-rw", "--prefix", "Vtop",
             "-LDFLAGS", f"-Wl,-rpath,{config['libs']} -L{config['libs']} -lcocotbvpi_verilator",
         ]
+    command += [f"-G{parameter}" for parameter in build.parameters]
     command += shlex.split(os.environ.get("VERILATOR_FLAGS", ""))
     command += ["-f", files]
     if build.kind == "cocotb":
@@ -378,7 +381,8 @@ def main():
         for suite in suites:
             key = build_key(suite)
             if key not in builds:
-                builds[key] = Build(suite.kind, suite.toplevel, suite.filelist, suite.random_init)
+                builds[key] = Build(suite.kind, suite.toplevel, suite.filelist, suite.random_init,
+                                    suite.parameters)
                 builds[key].folder = out / "build" / builds[key].name
         runner = run_tests.Runner(RunnerOptions(sim="verilator", build=str(out / "run"), timeout=0))
 
