@@ -1,0 +1,433 @@
+module lgn_tbu_epoch_formal
+  import lgn_pkg::*;
+  import lgn_tbu_pkg::*;
+#(
+    parameter int unsigned DS_OUTSTANDING = 4,
+    parameter int unsigned MB_DEPTH       = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // upstream handshakes, two IDs
+    input logic [1:0] new_valid_i,
+    input logic [1:0] new_id_i,
+
+    // lookups at the handshake, one cycle later, and on the table port
+    input logic [1:0] hit_i,
+    input logic [1:0] late_hit_i,
+    input logic [1:0] late_match_i,
+    input logic [1:0] late_gnt_i,
+    input logic [1:0] late_match_slot_i,
+    input logic [1:0] late_gnt_slot_i,
+    input logic       lookup_hit_i,
+    input logic       lookup_match_i,
+    input logic       lookup_gnt_i,
+    input logic       lookup_match_slot_i,
+    input logic       lookup_gnt_slot_i,
+
+    // answers and markers
+    input logic          rsp_valid_i,
+    input tbu_rsp_kind_e rsp_kind_i,
+    input logic          rsp_slot_i,
+    input tbu_status_e   rsp_status_i,
+    input perm_t         rsp_perm_i,
+    input logic          rsp_dirty_i,
+    input access_t       rsp_access_i,
+    input logic          resume_term_i,
+
+    // downstream, completions and local errors
+    input logic [1:0] dn_room_i,
+    input logic       r_last_i,
+    input logic       r_id_i,
+    input logic       b_i,
+    input logic       b_id_i,
+    input logic       rd_err_take_i,
+    input logic       rd_err_sent_i,
+    input logic       wr_err_take_i,
+    input logic       w_drop_done_i,
+    input logic [1:0] w_drop_index_i,
+
+    // one bound transaction to watch
+    input logic watch_i,
+    input logic watch_channel_i
+);
+
+  localparam int unsigned DEPTH = DS_OUTSTANDING;
+  localparam int unsigned IDX_W = $clog2(DEPTH);
+  localparam int unsigned CNT_W = $clog2(DEPTH + 1) + 1;
+
+  // start in reset
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    initialized <= initialized || !rst_ni;
+  end
+
+  assume property (@(posedge clk_i) initialized || !rst_ni);
+
+  // Epoch of the harness, toggled by every flip. A translation handed to the table carries in
+  // bit 0 of its page the epoch in force after this cycle's marker, so that one taken before a
+  // flip shows the old value at its binding.
+  logic flip;
+  logic epoch_q;
+  logic stamp;
+
+  assign flip  = rsp_valid_i && (rsp_kind_i == TRSP_FLIP);
+  assign stamp = epoch_q ^ flip;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+    end else begin
+      epoch_q <= stamp;
+    end
+  end
+
+  held_t held_stamped;
+  logic [PPN_W-1:0] page_stamped[2];
+  held_t held_stamped_pair[2];
+  ax_t new_ax[2];
+  logic [MB_IDX_W-1:0] match_slot[2];
+  logic [MB_IDX_W-1:0] gnt_slot[2];
+
+  always_comb begin
+    held_stamped = '0;
+    held_stamped.kind = KIND_S1;
+    held_stamped.size = PAGE_4K;
+    held_stamped.ppn[0] = stamp;
+    for (int ch = 0; ch < 2; ch++) begin
+      held_stamped_pair[ch] = held_stamped;
+      page_stamped[ch] = PPN_W'(stamp);
+      new_ax[ch] = '0;
+      new_ax[ch].attr.id = ID_W'(new_id_i[ch]);
+      match_slot[ch] = MB_IDX_W'(late_match_slot_i[ch]);
+      gnt_slot[ch] = MB_IDX_W'(late_gnt_slot_i[ch]);
+    end
+  end
+
+  logic [1:0] accept_room;
+  logic [1:0] new_fire;
+  logic [IDX_W-1:0] new_index[2];
+  logic lookup_valid;
+  lookup_t lookup_query;
+  logic [1:0] dn_load;
+  logic [1:0] dn_fast;
+  dn_ax_t dn_table_ax[2];
+  dn_ax_t dn_fast_ax[2];
+  logic rd_err_valid;
+  logic [ID_W-1:0] rd_err_id;
+  logic [LEN_W-1:0] rd_err_len;
+  logic wr_err_valid;
+  logic [ID_W-1:0] wr_err_id;
+  logic [DEPTH-1:0] dispatched;
+  logic [DEPTH-1:0] term;
+  logic prev_epoch_empty;
+  logic busy;
+  logic [2:0] err_count_q;
+  logic [ID_W-1:0] err_id_q;
+
+  assign new_fire = new_valid_i & accept_room & {2{rst_ni}};
+
+  lgn_tbu_order #(
+      .DS_OUTSTANDING(DS_OUTSTANDING),
+      .MB_DEPTH      (MB_DEPTH)
+  ) u_order (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .accept_room_o      (accept_room),
+      .new_index_o        (new_index),
+      .new_fire_i         (new_fire),
+      .new_ax_i           (new_ax),
+      .new_hit_i          (hit_i),
+      .new_held_i         (held_stamped_pair),
+      .new_page_i         (page_stamped),
+      .late_hit_i         (late_hit_i),
+      .late_match_i       (late_match_i),
+      .late_match_slot_i  (match_slot),
+      .late_gnt_i         (late_gnt_i),
+      .late_gnt_slot_i    (gnt_slot),
+      .lookup_valid_o     (lookup_valid),
+      .lookup_query_o     (lookup_query),
+      .lookup_hit_i       (lookup_hit_i),
+      .lookup_held_i      (held_stamped),
+      .lookup_match_i     (lookup_match_i),
+      .lookup_match_slot_i(MB_IDX_W'(lookup_match_slot_i)),
+      .lookup_gnt_i       (lookup_gnt_i),
+      .lookup_gnt_slot_i  (MB_IDX_W'(lookup_gnt_slot_i)),
+      .rsp_valid_i        (rsp_valid_i),
+      .rsp_kind_i         (rsp_kind_i),
+      .rsp_slot_i         (MB_IDX_W'(rsp_slot_i)),
+      .rsp_status_i       (rsp_status_i),
+      .rsp_held_i         (held_stamped),
+      .rsp_perm_i         (rsp_perm_i),
+      .rsp_dirty_i        (rsp_dirty_i),
+      .rsp_access_i       (rsp_access_i),
+      .resume_term_i      (resume_term_i),
+      .dn_room_i          (dn_room_i),
+      .dn_load_o          (dn_load),
+      .dn_fast_o          (dn_fast),
+      .dn_table_ax_o      (dn_table_ax),
+      .dn_fast_ax_o       (dn_fast_ax),
+      .dn_r_last_i        (r_last_i),
+      .dn_r_id_i          (ID_W'(r_id_i)),
+      .dn_b_i             (b_i),
+      .dn_b_id_i          (ID_W'(b_id_i)),
+      .rd_err_valid_o     (rd_err_valid),
+      .rd_err_id_o        (rd_err_id),
+      .rd_err_len_o       (rd_err_len),
+      .rd_err_take_i      (rd_err_take_i),
+      .rd_err_sent_i      (rd_err_sent_i),
+      .rd_err_sent_id_i   (err_id_q),
+      .wr_err_valid_o     (wr_err_valid),
+      .wr_err_id_o        (wr_err_id),
+      .wr_err_take_i      (wr_err_take_i),
+      .issued_o           (dispatched),
+      .term_o             (term),
+      .w_drop_done_i      (w_drop_done_i),
+      .w_drop_index_i     (IDX_W'(w_drop_index_i)),
+      .prev_epoch_empty_o (prev_epoch_empty),
+      .busy_o             (busy)
+  );
+
+  // Miss-buffer slots: a grant takes a free slot, a match names a busy one, and only a busy slot
+  // is answered or resumed. A stall keeps the slot until its resume, which frees it when it
+  // terminates.
+  logic [1:0] slot_busy_q;
+  logic [1:0] slot_busy_d;
+  logic answer_any;
+  assign answer_any = rsp_valid_i && (rsp_kind_i == TRSP_XLATE);
+
+  always_comb begin
+    slot_busy_d = slot_busy_q;
+    if (answer_any && (rsp_status_i != TBU_STALL)) begin
+      slot_busy_d[rsp_slot_i] = 1'b0;
+    end
+    if (resume_term_i) begin
+      slot_busy_d[rsp_slot_i] = 1'b0;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (late_gnt_i[ch]) begin
+        slot_busy_d[late_gnt_slot_i[ch]] = 1'b1;
+      end
+    end
+    if (lookup_gnt_i) begin
+      slot_busy_d[lookup_gnt_slot_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      slot_busy_q <= '0;
+    end else begin
+      slot_busy_q <= slot_busy_d;
+    end
+  end
+
+  assume property (@(posedge clk_i) !late_gnt_i[0] || !slot_busy_q[late_gnt_slot_i[0]]);
+  assume property (@(posedge clk_i) !late_gnt_i[1] || !slot_busy_q[late_gnt_slot_i[1]]);
+  assume property (@(posedge clk_i) !lookup_gnt_i || !slot_busy_q[lookup_gnt_slot_i]);
+  assume property (@(posedge clk_i) !(late_gnt_i[0] && late_gnt_i[1]) ||
+      late_gnt_slot_i[0] != late_gnt_slot_i[1]);
+  assume property (@(posedge clk_i) !(late_gnt_i[0] && lookup_gnt_i) ||
+      late_gnt_slot_i[0] != lookup_gnt_slot_i);
+  assume property (@(posedge clk_i) !(late_gnt_i[1] && lookup_gnt_i) ||
+      late_gnt_slot_i[1] != lookup_gnt_slot_i);
+  assume property (@(posedge clk_i) !late_match_i[0] || slot_busy_q[late_match_slot_i[0]]);
+  assume property (@(posedge clk_i) !late_match_i[1] || slot_busy_q[late_match_slot_i[1]]);
+  assume property (@(posedge clk_i) !lookup_match_i || slot_busy_q[lookup_match_slot_i]);
+  assume property (@(posedge clk_i) !answer_any || slot_busy_q[rsp_slot_i]);
+  assume property (@(posedge clk_i) !resume_term_i ||
+      (rsp_valid_i && rsp_kind_i == TRSP_RESUME && slot_busy_q[rsp_slot_i]));
+
+  // the address register takes the handshake or the table, and the ID with it
+  dn_ax_t loaded[2];
+  logic [1:0] loaded_id;
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      loaded[ch] = dn_fast[ch] ? dn_fast_ax[ch] : dn_table_ax[ch];
+      loaded_id[ch] = loaded[ch].attr.id[0];
+    end
+  end
+
+  // bound and not yet complete, per channel and ID
+  logic [3:0][CNT_W-1:0] bound;
+  logic [1:0] done;
+  logic [1:0] done_id;
+
+  assign done    = {b_i, r_last_i};
+  assign done_id = {b_id_i, r_id_i};
+
+  // a binding counts here from the next cycle, because its address handshake comes one cycle
+  // after the dispatch at the earliest and its response after that
+  logic [1:0] load_q;
+  logic [1:0] load_id_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bound <= '0;
+      load_q <= '0;
+      load_id_q <= '0;
+    end else begin
+      load_q <= dn_load;
+      load_id_q <= loaded_id;
+      for (int ch = 0; ch < 2; ch++) begin
+        for (int id = 0; id < 2; id++) begin
+          bound[2*ch+id] <= bound[2*ch+id] + CNT_W'(load_q[ch] && (load_id_q[ch] == id[0])) -
+              CNT_W'(done[ch] && (done_id[ch] == id[0]));
+        end
+      end
+    end
+  end
+
+  // neighbours: downstream completes only bound transactions, an error is taken only when
+  // offered, error bursts are sent in the order taken, and a write drops its data only once
+  // terminated
+  assume property (@(posedge clk_i) !r_last_i || bound[{1'b0, r_id_i}] != '0);
+  assume property (@(posedge clk_i) !b_i || bound[{1'b1, b_id_i}] != '0);
+  assume property (@(posedge clk_i) !rd_err_take_i || (rd_err_valid && err_count_q != 3'd4));
+  assume property (@(posedge clk_i) !rd_err_sent_i || err_count_q != '0);
+  assume property (@(posedge clk_i) !wr_err_take_i || wr_err_valid);
+  assume property (@(posedge clk_i) !w_drop_done_i || term[IDX_W'(w_drop_index_i)]);
+
+  // error bursts taken and not yet sent, oldest first: the last beat of one may still wait
+  // upstream while the next ones are taken
+  logic [3:0] err_ids_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_count_q <= '0;
+      err_ids_q   <= '0;
+    end else begin
+      if (rd_err_sent_i) begin
+        err_ids_q <= err_ids_q >> 1;
+      end
+      if (rd_err_take_i) begin
+        err_ids_q[err_count_q[1:0]-2'(rd_err_sent_i)] <= rd_err_id[0];
+      end
+      err_count_q <= err_count_q + 3'(rd_err_take_i) - 3'(rd_err_sent_i);
+    end
+  end
+
+  assign err_id_q = ID_W'(err_ids_q[0]);
+
+  // The events that the epoch counts take, as the table gives them: a direct dispatch follows a
+  // handshake of the last cycle and takes its epoch, at most one read and one write complete in
+  // a cycle, each in an epoch with a transaction bound two cycles before or earlier, and at most
+  // DEPTH are bound. The proof of lgn_tbu_order_epoch assumes exactly these.
+  logic [1:0] ev_table_load;
+  logic [1:0] ev_late_fast;
+  logic ev_late_epoch;
+  logic [DEPTH-1:0] ev_r_done;
+  logic [DEPTH-1:0] ev_b_done;
+  logic [DEPTH-1:0] ev_epoch;
+  logic ev_current;
+  logic [1:0] fire_q;
+  logic current_q;
+  logic [1:0][CNT_W-1:0] ev_bound;
+  logic [1:0][CNT_W-1:0] ev_bound_d;
+  logic [1:0][1:0] ev_done;
+  logic [1:0][1:0] ev_recent;
+
+  assign ev_table_load = u_order.u_epoch.table_load_i;
+  assign ev_late_fast  = u_order.u_epoch.late_fast_i;
+  assign ev_late_epoch = u_order.u_epoch.late_epoch_i;
+  assign ev_r_done     = u_order.u_epoch.r_done_i;
+  assign ev_b_done     = u_order.u_epoch.b_done_i;
+  assign ev_epoch      = u_order.u_epoch.epoch_i;
+  assign ev_current    = u_order.u_epoch.epoch_o;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      ev_done[e] = 2'(|(ev_r_done & (e[0] ? ev_epoch : ~ev_epoch))) +
+          2'(|(ev_b_done & (e[0] ? ev_epoch : ~ev_epoch)));
+      ev_bound_d[e] = ev_bound[e] - CNT_W'(ev_done[e]);
+      if (ev_current == e[0]) begin
+        ev_bound_d[e] = ev_bound_d[e] + CNT_W'(ev_table_load[0]) + CNT_W'(ev_table_load[1]);
+      end
+      if (ev_late_epoch == e[0]) begin
+        ev_bound_d[e] = ev_bound_d[e] + CNT_W'(ev_late_fast[0]) + CNT_W'(ev_late_fast[1]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ev_bound <= '0;
+      ev_recent <= '0;
+      fire_q <= '0;
+      current_q <= 1'b0;
+    end else begin
+      ev_bound <= ev_bound_d;
+      ev_recent[ev_current] <= 2'(ev_table_load[0]) + 2'(ev_table_load[1]);
+      ev_recent[!ev_current] <= '0;
+      fire_q <= new_fire;
+      current_q <= ev_current;
+    end
+  end
+
+  a_ev_late :
+  assert property (@(posedge clk_i) !initialized ||
+      ((ev_late_fast & ~fire_q) == '0 && (ev_late_fast == '0 || ev_late_epoch == current_q) &&
+       ev_current == epoch_q));
+
+  a_ev_one_done :
+  assert property (@(posedge clk_i) !initialized ||
+      ((ev_r_done & (ev_r_done - 1'b1)) == '0 && (ev_b_done & (ev_b_done - 1'b1)) == '0));
+
+  a_ev_done_bound :
+  assert property (@(posedge clk_i) !initialized ||
+      (CNT_W'(ev_done[0]) + CNT_W'(ev_recent[0]) <= ev_bound[0] &&
+       CNT_W'(ev_done[1]) + CNT_W'(ev_recent[1]) <= ev_bound[1]));
+
+  a_ev_capacity :
+  assert property (@(posedge clk_i) !initialized || ev_bound_d[0] + ev_bound_d[1] <= CNT_W'(DEPTH));
+
+  // the watched binding: its channel, ID and epoch, and the bound ones of its ID ahead of it
+  logic             watching;
+  logic             watch_channel;
+  logic             watch_id;
+  logic             watch_epoch;
+  logic [CNT_W-1:0] watch_ahead;
+  logic             watch_done;
+
+  assign watch_done = done[watch_channel] && (done_id[watch_channel] == watch_id);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watching <= 1'b0;
+      watch_channel <= 1'b0;
+      watch_id <= 1'b0;
+      watch_epoch <= 1'b0;
+      watch_ahead <= '0;
+    end else if (!watching) begin
+      if (watch_i && dn_load[watch_channel_i]) begin
+        watching <= 1'b1;
+        watch_channel <= watch_channel_i;
+        watch_id <= loaded_id[watch_channel_i];
+        watch_epoch <= epoch_q;
+        watch_ahead <= bound[{watch_channel_i, loaded_id[watch_channel_i]}] +
+            CNT_W'(load_q[watch_channel_i] && (load_id_q[watch_channel_i] ==
+            loaded_id[watch_channel_i])) -
+            CNT_W'(done[watch_channel_i] && (done_id[watch_channel_i] == loaded_id[watch_channel_i]));
+      end
+    end else if (watch_done) begin
+      if (watch_ahead == '0) begin
+        watching <= 1'b0;
+      end else begin
+        watch_ahead <= watch_ahead - 1'b1;
+      end
+    end
+  end
+
+  // the previous epoch is reported empty only once its every bound transaction has completed
+  a_prev_epoch_empty :
+  assert property (@(posedge clk_i) !initialized || !watching || watch_epoch == epoch_q ||
+      !prev_epoch_empty);
+
+  // a translation taken before a flip is never bound after it
+  a_bind_fresh :
+  assert property (@(posedge clk_i) !initialized || flip ||
+      ((!dn_load[0] || loaded[0].addr[PAGE_W] == epoch_q) &&
+       (!dn_load[1] || loaded[1].addr[PAGE_W] == epoch_q)));
+
+endmodule

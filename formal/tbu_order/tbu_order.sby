@@ -1,0 +1,46 @@
+[tasks]
+ids
+r_owed
+r_order
+r_once
+b_owed
+b_order
+w_once
+aw_order
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top lgn_tbu_order_formal lgn_pkg.sv lgn_axi_if.sv lgn_tbu_pkg.sv lgn_fifo.sv lgn_skid.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_downstream.sv lgn_tbu_error_resp.sv lgn_tbu_order_formal.sv
+prep -top lgn_tbu_order_formal
+ids: chformal -assert -remove c:* c:a_two_ids %d
+ids: chformal -assume -remove c:m_two_ids
+r_owed: chformal -assert -remove c:* c:a_r_owed c:a_dn_ids %u %d
+r_order: chformal -assert -remove c:* c:a_r_order %d
+r_once: chformal -assert -remove c:* c:a_dn_rd_once %d
+b_owed: chformal -assert -remove c:* c:a_b_owed %d
+b_order: chformal -assert -remove c:* c:a_b_order %d
+w_once: chformal -assert -remove c:* c:a_dn_wr_once %d
+aw_order: chformal -assert -remove c:* c:a_aw_order %d
+flatten
+memory_map
+setundef -zero -init
+opt -full
+
+[files]
+../../rtl/lgn_pkg.sv
+../../rtl/if/lgn_axi_if.sv
+../../rtl/tbu/lgn_tbu_pkg.sv
+../../rtl/common/lgn_fifo.sv
+../../rtl/common/lgn_skid.sv
+../../rtl/common/lgn_rr_arb.sv
+../../rtl/tbu/lgn_tbu_order_epoch.sv
+../../rtl/tbu/lgn_tbu_order.sv
+../../rtl/tbu/lgn_tbu_downstream.sv
+../../rtl/tbu/lgn_tbu_error_resp.sv
+lgn_tbu_order_formal.sv

@@ -1,0 +1,200 @@
+module lgn_tbu_utlb_formal
+  import lgn_pkg::*;
+  import lgn_tbu_pkg::*;
+#(
+    parameter int unsigned UTLB_ENTRIES = 4,
+    parameter int unsigned CTX_SLOTS    = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // lookups: context, two page bits (4 KiB and 2 MiB apart) and the access
+    input logic    [2:0] query_did_i,
+    input logic    [2:0] query_pid_i,
+    input logic    [2:0] query_page_i,
+    input logic    [2:0] query_page_2m_i,
+    input access_t [2:0] query_access_i,
+    input logic    [1:0] fire_i,
+
+    // fills
+    input logic              fill_valid_i,
+    input logic              fill_did_i,
+    input logic              fill_pid_i,
+    input logic              fill_page_i,
+    input logic              fill_page_2m_i,
+    input xlate_kind_e       fill_kind_i,
+    input logic              fill_vmid_i,
+    input logic              fill_asid_i,
+    input logic              fill_global_i,
+    input page_size_e        fill_size_i,
+    input page_size_e        fill_s1_size_i,
+    input perm_t             fill_perm_i,
+    input logic              fill_dirty_i,
+    input logic              fill_priv_seen_i,
+    input logic        [1:0] fill_filter_i,
+    input access_t           fill_access_i,
+
+    // invalidation markers
+    input logic         inval_valid_i,
+    input inval_scope_e inval_scope_i,
+    input logic         inval_asid_valid_i,
+    input logic         inval_pid_valid_i,
+    input logic         inval_vmid_i,
+    input logic         inval_asid_i,
+    input logic         inval_did_i,
+    input logic         inval_pid_i,
+    input logic         inval_page_i,
+    input logic         inval_page_2m_i,
+
+    input logic [PF_DIST_W-1:0] page_ahead_i,
+
+    // the fill to watch
+    input logic watch_i
+);
+
+  // start in reset
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    initialized <= initialized || !rst_ni;
+  end
+
+  assume property (@(posedge clk_i) initialized || !rst_ni);
+
+  // an answer and a marker never share a cycle, and a nested translation is no larger than its
+  // stage-1 page
+  assume property (@(posedge clk_i) !(fill_valid_i && inval_valid_i));
+  assume property (@(posedge clk_i) fill_kind_i != KIND_NESTED || fill_s1_size_i >= fill_size_i);
+
+  // The watched fill is the only translation with bit 0 of its page set, so that a hit shows
+  // whether it came from the watched entry or from a filter loaded from it.
+  logic watched_q;
+  logic watch_now;
+  assign watch_now = fill_valid_i && watch_i && !watched_q;
+
+  lookup_t query[LOOKUP_PORTS];
+  utlb_entry_t fill;
+  inval_t inval;
+
+  always_comb begin
+    for (int port = 0; port < LOOKUP_PORTS; port++) begin
+      query[port] = '0;
+      query[port].tag.did = DID_W'(query_did_i[port]);
+      query[port].tag.pid = PID_W'(query_pid_i[port]);
+      query[port].tag.vpn[0] = query_page_i[port];
+      query[port].tag.vpn[9] = query_page_2m_i[port];
+      query[port].access = query_access_i[port];
+    end
+
+    fill = '0;
+    fill.tag.did = DID_W'(fill_did_i);
+    fill.tag.pid = PID_W'(fill_pid_i);
+    fill.tag.vpn[0] = fill_page_i;
+    fill.tag.vpn[9] = fill_page_2m_i;
+    fill.priv_seen = fill_priv_seen_i;
+    fill.xlate.kind = fill_kind_i;
+    fill.xlate.vmid = VMID_W'(fill_vmid_i);
+    fill.xlate.asid = ASID_W'(fill_asid_i);
+    fill.xlate.is_global = fill_global_i;
+    fill.xlate.size = fill_size_i;
+    fill.xlate.s1_size = fill_s1_size_i;
+    fill.xlate.ppn[0] = watch_now;
+    fill.xlate.perm = fill_perm_i;
+    fill.xlate.dirty = fill_dirty_i;
+
+    inval = '0;
+    inval.scope = inval_scope_i;
+    inval.asid_valid = inval_asid_valid_i;
+    inval.pid_valid = inval_pid_valid_i;
+    inval.vmid = VMID_W'(inval_vmid_i);
+    inval.asid = ASID_W'(inval_asid_i);
+    inval.did = DID_W'(inval_did_i);
+    inval.pid = PID_W'(inval_pid_i);
+    inval.vpn[0] = inval_page_i;
+    inval.vpn[9] = inval_page_2m_i;
+  end
+
+  logic [LOOKUP_PORTS-1:0] hit;
+  held_t hit_held[LOOKUP_PORTS];
+  logic [PPN_W-1:0] hit_page[2];
+  logic [1:0] late_fire;
+  logic [1:0] late_hit;
+  lookup_t late_query[2];
+  logic [1:0] new_page;
+  logic [1:0] new_page_from_hit;
+  lookup_t hit_page_query[2];
+  lookup_t fill_page_query;
+  logic busy;
+
+  lgn_tbu_utlb #(
+      .UTLB_ENTRIES(UTLB_ENTRIES),
+      .CTX_SLOTS   (CTX_SLOTS)
+  ) u_utlb (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .query_i            (query),
+      .hit_o              (hit),
+      .hit_held_o         (hit_held),
+      .hit_page_o         (hit_page),
+      .channel_fire_i     (fire_i),
+      .late_fire_o        (late_fire),
+      .late_hit_o         (late_hit),
+      .late_query_o       (late_query),
+      .fill_valid_i       (fill_valid_i),
+      .fill_i             (fill),
+      .fill_filter_i      (fill_filter_i),
+      .fill_access_i      (fill_access_i),
+      .inval_valid_i      (inval_valid_i),
+      .inval_i            (inval),
+      .page_ahead_i       (page_ahead_i),
+      .new_page_o         (new_page),
+      .new_page_from_hit_o(new_page_from_hit),
+      .hit_page_query_o   (hit_page_query),
+      .fill_page_query_o  (fill_page_query),
+      .busy_o             (busy)
+  );
+
+  // the watched entry as it is written, and whether a marker has covered it
+  utlb_entry_t watched_entry;
+  logic covered_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watched_q <= 1'b0;
+      covered_q <= 1'b0;
+      watched_entry <= '0;
+    end else begin
+      if (watch_now) begin
+        watched_q <= 1'b1;
+        watched_entry <= fill;
+        watched_entry.tag.vpn <= fill.tag.vpn & ~VPN_W'(low_mask(fill.xlate.size));
+      end
+      if (watched_q && inval_valid_i && inval_match(
+              watched_entry.tag.did,
+              watched_entry.tag.pid,
+              watched_entry.tag.vpn[TAG_VPN_W-1:0],
+              watched_entry.xlate.kind,
+              watched_entry.xlate.vmid,
+              watched_entry.xlate.asid,
+              watched_entry.xlate.is_global,
+              watched_entry.xlate.size,
+              watched_entry.xlate.s1_size,
+              inval
+          )) begin
+        covered_q <= 1'b1;
+      end
+    end
+  end
+
+  logic [LOOKUP_PORTS-1:0] hit_watched;
+  always_comb begin
+    for (int port = 0; port < LOOKUP_PORTS; port++) begin
+      hit_watched[port] = hit[port] && hit_held[port].ppn[0];
+    end
+  end
+
+  // after the marker cycle no port hits the covered translation, in an entry or a filter
+  a_covered_no_hit :
+  assert property (@(posedge clk_i) !initialized || !covered_q || hit_watched == '0);
+
+endmodule
