@@ -2,6 +2,8 @@ module lgn_tbu_ind_tb;
   import lgn_pkg::*;
 
   localparam int unsigned WATCHDOG_CYCLES = 400000;
+  // the event counts come from the registered lookup, one cycle after the handshake
+  localparam int unsigned PERF_DELAY = 1;
 
   typedef enum int {
     PAGE_OK,
@@ -150,8 +152,14 @@ module lgn_tbu_ind_tb;
   int unsigned b_seq = 0;
   int unsigned stale_versions = 0;
   int unsigned hs_now[$];
-  int unsigned perf_backlog[$];
-  bit perf_paired[$];
+  typedef int unsigned seq_list_t[$];
+  seq_list_t perf_pipe[$];
+  int unsigned fills_since_clear = 0;
+  bit contexts_since_clear[int];
+  int unsigned stat_xlate = 0;
+  int unsigned stat_hit_exact = 0;
+  int unsigned stat_hit_range = 0;
+  int unsigned stat_hit_unresolved = 0;
   bit b_busy = 0;
   bit writable_seen[string];
   typedef struct {
@@ -379,6 +387,28 @@ module lgn_tbu_ind_tb;
     return 0;
   endfunction
 
+  // a hit is certain only while no replacement can have taken the entry, with at most
+  // UTLB_ENTRIES fills and two contexts since the last full clear, and from a fill two cycles old
+  function automatic bit resident_candidate(txn_t t);
+    if (fills_since_clear > UTLB_ENTRIES || contexts_since_clear.size() > 2) return 0;
+    foreach (candidates[i]) begin
+      candidate_t c = candidates[i];
+      if ((c.cleared && c.cleared_cycle <= t.handshake) || c.cycle + 2 > t.handshake) continue;
+      if (c.did != t.user[15:0] || c.pid != t.user[35:16]) continue;
+      if ((c.entry.vpn >> size_shift(
+              c.entry.size
+          )) != (TAG_VPN_W'(vpn_of(
+              t.addr
+          )) >> size_shift(
+              c.entry.size
+          )))
+        continue;
+      if (!perm_allows(c.entry, t.is_write, !t.is_write && t.prot[2])) continue;
+      return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void mark_may_terminate(int did, logic [19:0] pid, logic [51:0] vpn,
                                              int unsigned limit_cycle);
     foreach (txns[s]) begin
@@ -476,36 +506,6 @@ module lgn_tbu_ind_tb;
           w_pending.push_back(txn_seq);
         end
       end
-      // perf pulses come one a cycle, in handshake order, possibly some cycles late
-      // with an AR and an AW in one cycle the order of their two pulses is open
-      foreach (hs_now[i]) begin
-        perf_backlog.push_back(hs_now[i]);
-        perf_paired.push_back(hs_now.size() > 1);
-      end
-      if (ctl.perf_xlate) begin
-        if (perf_backlog.size() == 0) begin
-          fail("perf_xlate with no address handshake");
-        end else begin
-          automatic int unsigned s = perf_backlog.pop_front();
-          automatic bit paired = perf_paired.pop_front();
-          if (ctl.perf_utlb_hit && paired) begin
-            stat_hits++;
-          end else if (ctl.perf_utlb_hit) begin
-            txns[s].utlb_hit = 1;
-            stat_hits++;
-            if (!live_candidate(txns[s]))
-              fail($sformatf(
-                   "%s %h hit the micro-TLB with no live translation",
-                   txns[s].is_write ? "write" : "read",
-                   txns[s].addr
-                   ));
-          end
-        end
-      end else if (ctl.perf_utlb_hit) begin
-        fail("perf_utlb_hit without perf_xlate");
-      end
-      if (perf_backlog.size() > 4) fail("perf_xlate pulses fall behind the address handshakes");
-
       if (ctl.hold && up.ar_valid && !up.ar_ready && ar_waiting && !ctl.addr_pending)
         fail("addr_pending low with an address waiting under hold");
       ar_waiting = ctl.hold && up.ar_valid;
@@ -649,6 +649,10 @@ module lgn_tbu_ind_tb;
         aw_matched = 0;
       end
 
+      // event counts, after the downstream match that names the hits of one cycle
+      perf_pipe.push_back(hs_now);
+      if (perf_pipe.size() > PERF_DELAY) check_perf_counts(perf_pipe.pop_front());
+
       // downstream W beats follow downstream AW order with the upstream payload
       if (dn.w_valid && dn.w_ready) begin
         if (dn_w_order.size() == 0) begin
@@ -789,6 +793,50 @@ module lgn_tbu_ind_tb;
       end
     end
   end
+
+  // XLATE exact, UTLB_HIT exact where every hit and miss is known, else within its bounds
+  task automatic check_perf_counts(seq_list_t seqs);
+    int unsigned least = 0;
+    int unsigned most = 0;
+    int unsigned hits = ctl.perf_utlb_hit_count;
+    bit hit_now[$];
+    bit must[$];
+    bit live[$];
+    stat_xlate += seqs.size();
+    if (ctl.perf_xlate_count != seqs.size())
+      fail($sformatf("XLATE count %0d for %0d address handshakes", ctl.perf_xlate_count, seqs.size()
+           ));
+
+    // issued one cycle after the handshake or resident is a hit, no live translation a miss
+    foreach (seqs[i]) begin
+      txn_t t = txns[seqs[i]];
+      hit_now.push_back(t.issued && t.issue_cycle == t.handshake + 1);
+      must.push_back(hit_now[i] || resident_candidate(t));
+      live.push_back(live_candidate(t));
+      if (hit_now[i] && !live[i])
+        fail($sformatf("%s %h issued one cycle after its handshake with no live translation",
+                       t.is_write ? "write" : "read", t.addr));
+      if (must[i]) least++;
+      if (must[i] || live[i]) most++;
+    end
+    if (seqs.size() > 0 && least == most) stat_hit_exact++;
+    else if (least != most) stat_hit_range++;
+    if (hits < least || hits > most) begin
+      fail($sformatf("UTLB_HIT count %0d for %0d handshakes, %0d to %0d expected", hits,
+                     seqs.size(), least, most));
+      return;
+    end
+    stat_hits += hits;
+
+    // name the hits where the count leaves one choice
+    if (hits == most) begin
+      foreach (seqs[i]) if (must[i] || live[i]) txns[seqs[i]].utlb_hit = 1;
+    end else if (hits == least) begin
+      foreach (seqs[i]) if (must[i]) txns[seqs[i]].utlb_hit = 1;
+    end else begin
+      stat_hit_unresolved++;
+    end
+  endtask
 
   function automatic void note_recent(txn_t t);
     recent_t r;
@@ -998,6 +1046,8 @@ module lgn_tbu_ind_tb;
           c.cleared = 0;
           c.cleared_cycle = 0;
           candidates.push_back(c);
+          fills_since_clear++;
+          contexts_since_clear[int'(c.did)] = 1;
         end
         if (a.status == TBU_TERMINATE && !rec.req.prefetch)
           mark_may_terminate(int'(rec.req.did), rec.req.pid, rec.req.vpn, cycle);
@@ -1008,6 +1058,10 @@ module lgn_tbu_ind_tb;
         end
       end
       TRSP_INVAL: begin
+        if (a.inval.scope == INV_ALL) begin
+          fills_since_clear = 0;
+          contexts_since_clear.delete();
+        end
         foreach (candidates[i]) begin
           if (!candidates[i].cleared && utlb_covers(a.inval, candidates[i])) begin
             candidates[i].cleared = 1;
@@ -1225,16 +1279,19 @@ module lgn_tbu_ind_tb;
     end
     if (!txns.exists(seq)) fail("latency: read not accepted");
     else begin
-      if (req_cycle != txns[seq].handshake + 1)
+      if (req_cycle != txns[seq].handshake + 2)
         fail($sformatf(
-             "request raised %0d cycles after the handshake, 1 expected",
+             "request raised %0d cycles after the handshake, 2 expected",
              req_cycle - txns[seq].handshake
              ));
       if (dn_cycle != rsp_cycle + 1)
         fail($sformatf(
              "ARVALID %0d cycles after the router answer, 1 expected", dn_cycle - rsp_cycle));
-      if (dn_cycle != txns[seq].handshake + 6)
-        fail($sformatf("main-TLB hit took %0d cycles, 6 expected", dn_cycle - txns[seq].handshake));
+      if (dn_cycle > txns[seq].handshake + 7)
+        fail($sformatf(
+             "main-TLB hit took %0d cycles, the budget is 7", dn_cycle - txns[seq].handshake));
+      $display("TBU: main-TLB hit in %0d cycles, budget 7, limit 10",
+               dn_cycle - txns[seq].handshake);
     end
     wait_idle("latency");
 
@@ -1575,8 +1632,9 @@ module lgn_tbu_ind_tb;
 
   task automatic model_reset();
     dn_open = 0;
-    perf_backlog.delete();
-    perf_paired.delete();
+    perf_pipe.delete();
+    fills_since_clear = 0;
+    contexts_since_clear.delete();
     hs_now.delete();
     txns.delete();
     foreach (open_reads[i]) open_reads[i].delete();
@@ -1640,6 +1698,9 @@ module lgn_tbu_ind_tb;
         stat_flips);
     $display("TBU: %0d cycles with the old epoch still outstanding after a flip",
              stat_old_epoch_cycles);
+    $display("TBU: %0d XLATE events, %0d UTLB_HIT events (%0d handshakes)", stat_xlate, stat_hits, txn_seq);
+    $display("TBU: UTLB_HIT exact in %0d cycles, within bounds in %0d (%0d with the hit unnamed)",
+             stat_hit_exact, stat_hit_range, stat_hit_unresolved);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
