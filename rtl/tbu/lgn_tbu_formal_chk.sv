@@ -1,0 +1,521 @@
+module lgn_tbu_formal_chk
+  import lgn_pkg::*;
+  import lgn_tbu_pkg::*;
+#(
+    parameter  int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter  int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter  int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
+    localparam int unsigned UTLB_IDX_W     = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // upstream
+    input logic              up_ar_fire,
+    input logic [  ID_W-1:0] up_ar_id,
+    input logic [ LEN_W-1:0] up_ar_len,
+    input logic [PAGE_W-1:0] up_ar_offset,
+    input logic              up_aw_fire,
+    input logic [  ID_W-1:0] up_aw_id,
+    input logic [ LEN_W-1:0] up_aw_len,
+    input logic [PAGE_W-1:0] up_aw_offset,
+    input logic              up_r_valid,
+    input logic              up_r_ready,
+    input logic [  ID_W-1:0] up_r_id,
+    input logic              up_r_last,
+    input logic              up_b_valid,
+    input logic              up_b_ready,
+    input logic [  ID_W-1:0] up_b_id,
+
+    // downstream addresses
+    input logic              dn_ar_fire,
+    input logic [  ID_W-1:0] dn_ar_id,
+    input logic [ LEN_W-1:0] dn_ar_len,
+    input logic [PAGE_W-1:0] dn_ar_offset,
+    input logic              dn_aw_fire,
+    input logic [  ID_W-1:0] dn_aw_id,
+    input logic [ LEN_W-1:0] dn_aw_len,
+    input logic [PAGE_W-1:0] dn_aw_offset,
+
+    // transaction table
+    input logic [TBL_IDX_W-1:0] new_index       [2],
+    input logic [TBL_DEPTH-1:0] table_valid,
+    input logic [TBL_DEPTH-1:0] dispatched,
+    input logic [TBL_DEPTH-1:0] term,
+    input logic [TBL_DEPTH-1:0] lookup_grant,
+    input logic [TBL_DEPTH-1:0] answer_wait,
+    input logic                 prev_epoch_empty,
+
+    // miss-buffer slots and their grants and matches (AR, AW, table)
+    input logic [MB_DEPTH-1:0][1:0] mb_state,
+    input logic [         2:0]      alloc_gnt,
+    input logic [MB_IDX_W-1:0]      alloc_slot [3],
+    input logic [         2:0]      match,
+    input logic [MB_IDX_W-1:0]      match_slot [3],
+    input logic                     resume_term,
+
+    // local errors and dropped write data
+    input logic                 rd_err_valid,
+    input logic                 rd_err_take,
+    input logic                 rd_err_sent,
+    input logic                 wr_err_valid,
+    input logic                 wr_err_take,
+    input logic                 w_drop_done,
+    input logic [TBL_IDX_W-1:0] w_drop_index,
+
+    // answers and markers
+    input logic                         rsp_valid,
+    input logic          [MB_IDX_W-1:0] rsp_slot,
+    input tbu_rsp_kind_e                rsp_kind,
+    input logic                         rsp_stale,
+    input inval_t                       inval,
+
+    // micro-TLB
+    input logic                                                   fill_valid,
+    input logic        [       DID_W-1:0]                         fill_did,
+    input logic        [       PID_W-1:0]                         fill_pid,
+    input logic        [  UTLB_IDX_W-1:0]                         fill_victim,
+    input logic        [UTLB_ENTRIES-1:0]                         utlb_valid,
+    input logic        [UTLB_ENTRIES-1:0][VPN_W+$bits(xlate_t):0] utlb_entry,
+    input logic        [             1:0]                         filter_valid,
+    input utlb_entry_t [             1:0]                         filter
+);
+
+  typedef struct {
+    logic [ID_W-1:0]      id;
+    logic [LEN_W-1:0]     len;
+    logic [PAGE_W-1:0]    offset;
+    logic [TBL_IDX_W-1:0] index;
+  } record_t;
+
+  typedef struct {
+    logic [ID_W-1:0]  id;
+    logic [LEN_W-1:0] len;
+  } burst_t;
+
+  // accepted transactions of each channel while in the table, and reads until their last beat
+  record_t records[2][$];
+  record_t unsent[2][$];
+  burst_t bursts[$];
+  int unsigned r_beats[2**ID_W];
+  int unsigned rd_open[2**ID_W];
+  int unsigned wr_open[2**ID_W];
+
+  logic r_last_fire;
+  logic b_fire;
+  logic [TBL_DEPTH-1:0] sent_q;
+  logic [TBL_DEPTH-1:0] ended_q;
+  logic [TBL_DEPTH-1:0] ended;
+  assign ended = ended_q | term;
+  logic [TBL_DEPTH-1:0] valid_prev;
+  logic [TBL_DEPTH-1:0] freed;
+  assign r_last_fire = up_r_valid && up_r_ready && up_r_last;
+  assign b_fire = up_b_valid && up_b_ready;
+  assign freed = valid_prev & ~table_valid;
+
+  function automatic int find(input logic ch, input logic [TBL_IDX_W-1:0] index);
+    for (int k = 0; k < records[ch].size(); k++) begin
+      if (records[ch][k].index == index) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  // the oldest pending record of the channel, of the given ID for reads
+  function automatic int first_pending(input logic ch, input logic [ID_W-1:0] id);
+    for (int k = 0; k < records[ch].size(); k++) begin
+      if (!sent_q[records[ch][k].index] && !ended[records[ch][k].index] &&
+          (ch || (records[ch][k].id == id))) begin
+        return k;
+      end
+    end
+    return -1;
+  endfunction
+
+  logic r_burst_ok;
+  logic r_freed_in_order_q;
+  logic b_freed_in_order_q;
+  logic dn_ar_ok_q;
+  logic dn_aw_ok_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      records[0].delete();
+      records[1].delete();
+      unsent[0].delete();
+      unsent[1].delete();
+      bursts.delete();
+      for (int id = 0; id < 2 ** ID_W; id++) begin
+        r_beats[id] <= 0;
+        rd_open[id] <= 0;
+        wr_open[id] <= 0;
+      end
+      valid_prev <= '0;
+      sent_q <= '0;
+      ended_q <= '0;
+      r_freed_in_order_q <= 1'b1;
+      b_freed_in_order_q <= 1'b1;
+      dn_ar_ok_q <= 1'b1;
+      dn_aw_ok_q <= 1'b1;
+    end else begin
+      automatic logic r_in_order = 1'b1;
+      automatic logic b_in_order = 1'b1;
+      automatic logic ar_ok = 1'b1;
+      automatic logic aw_ok = 1'b1;
+      valid_prev <= table_valid;
+      ended_q <= ended;
+
+      // entries leave the table oldest first within their ID
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        if (freed[i]) begin
+          for (int ch = 0; ch < 2; ch++) begin
+            int k;
+            k = find(ch[0], TBL_IDX_W'(i));
+            if (k >= 0) begin
+              for (int j = 0; j < k; j++) begin
+                if (records[ch][j].id == records[ch][k].id) begin
+                  if (ch == 0) begin
+                    r_in_order = 1'b0;
+                  end else begin
+                    b_in_order = 1'b0;
+                  end
+                end
+              end
+              // a slave may answer before taking the address, which then still has to come
+              if (!sent_q[i] && !ended[i]) begin
+                unsent[ch].push_back(records[ch][k]);
+              end
+              records[ch].delete(k);
+            end
+          end
+        end
+      end
+
+      // downstream addresses match the oldest pending transaction of the channel (of the ID for
+      // reads), in length and page offset
+      if (dn_ar_fire) begin
+        int k;
+        int u;
+        u = -1;
+        for (int j = unsent[0].size() - 1; j >= 0; j--) begin
+          if (unsent[0][j].id == dn_ar_id) begin
+            u = j;
+          end
+        end
+        if (u >= 0) begin
+          ar_ok = (unsent[0][u].len == dn_ar_len) && (unsent[0][u].offset == dn_ar_offset);
+          unsent[0].delete(u);
+        end else begin
+          k = first_pending(0, dn_ar_id);
+          ar_ok = (k >= 0) && (records[0][k].len == dn_ar_len) &&
+              (records[0][k].offset == dn_ar_offset);
+          if (k >= 0) begin
+            sent_q[records[0][k].index] <= 1'b1;
+          end
+        end
+      end
+      if (dn_aw_fire) begin
+        int k;
+        if (unsent[1].size() != 0) begin
+          aw_ok = (unsent[1][0].id == dn_aw_id) && (unsent[1][0].len == dn_aw_len) &&
+              (unsent[1][0].offset == dn_aw_offset);
+          void'(unsent[1].pop_front());
+        end else begin
+          k = first_pending(1, dn_aw_id);
+          aw_ok = (k >= 0) && (records[1][k].id == dn_aw_id) &&
+              (records[1][k].len == dn_aw_len) && (records[1][k].offset == dn_aw_offset);
+          if (k >= 0) begin
+            sent_q[records[1][k].index] <= 1'b1;
+          end
+        end
+      end
+
+      // beats of the open burst of each ID, and transactions open per ID
+      if (up_r_valid && up_r_ready) begin
+        r_beats[up_r_id] <= up_r_last ? 0 : r_beats[up_r_id] + 1;
+      end
+      if (up_ar_fire && !(r_last_fire && (up_r_id == up_ar_id))) begin
+        rd_open[up_ar_id] <= rd_open[up_ar_id] + 1;
+      end
+      if (r_last_fire && !(up_ar_fire && (up_ar_id == up_r_id)) && (rd_open[up_r_id] != 0)) begin
+        rd_open[up_r_id] <= rd_open[up_r_id] - 1;
+      end
+      if (up_aw_fire && !(b_fire && (up_b_id == up_aw_id))) begin
+        wr_open[up_aw_id] <= wr_open[up_aw_id] + 1;
+      end
+      if (b_fire && !(up_aw_fire && (up_aw_id == up_b_id)) && (wr_open[up_b_id] != 0)) begin
+        wr_open[up_b_id] <= wr_open[up_b_id] - 1;
+      end
+
+      if (r_last_fire) begin
+        for (int k = 0; k < bursts.size(); k++) begin
+          if (bursts[k].id == up_r_id) begin
+            bursts.delete(k);
+            break;
+          end
+        end
+      end
+      if (up_ar_fire) begin
+        records[0].push_back('{up_ar_id, up_ar_len, up_ar_offset, new_index[0]});
+        sent_q[new_index[0]]  <= 1'b0;
+        ended_q[new_index[0]] <= 1'b0;
+        bursts.push_back('{up_ar_id, up_ar_len});
+      end
+      if (up_aw_fire) begin
+        records[1].push_back('{up_aw_id, up_aw_len, up_aw_offset, new_index[1]});
+        sent_q[new_index[1]]  <= 1'b0;
+        ended_q[new_index[1]] <= 1'b0;
+      end
+
+      r_freed_in_order_q <= r_in_order;
+      b_freed_in_order_q <= b_in_order;
+      dn_ar_ok_q <= ar_ok;
+      dn_aw_ok_q <= aw_ok;
+    end
+  end
+
+  // expected length of the upstream burst on the R channel now
+  int unsigned r_expected;
+  always_comb begin
+    r_expected = 0;
+    r_burst_ok = 1'b1;
+    if (up_r_valid) begin
+      r_expected = 0;
+      for (int k = bursts.size() - 1; k >= 0; k--) begin
+        if (bursts[k].id == up_r_id) begin
+          r_expected = int'(bursts[k].len) + 1;
+        end
+      end
+      r_burst_ok = (r_beats[up_r_id] < r_expected) &&
+          (up_r_last == (r_beats[up_r_id] + 1 == r_expected));
+    end
+  end
+
+  // every response answers an accepted transaction of its ID
+  a_r_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_r_valid |-> rd_open[up_r_id] != 0)
+  else $error("lgn_tbu: read data for ID %0h with no read open", up_r_id);
+
+  a_b_owed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_b_valid |-> wr_open[up_b_id] != 0)
+  else $error("lgn_tbu: write response for ID %0h with no write open", up_b_id);
+
+  // read bursts of an ID in AR order, error bursts included
+  a_r_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) up_r_valid && up_r_ready |-> r_burst_ok)
+  else $error("lgn_tbu: read burst of ID %0h is not the length of its oldest read", up_r_id);
+
+  // table entries of an ID leave in order, which is the order of their responses
+  a_r_free_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_freed_in_order_q)
+  else $error("lgn_tbu: a read completed ahead of an older read of its ID");
+
+  a_b_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_freed_in_order_q)
+  else $error("lgn_tbu: a write completed ahead of an older write of its ID");
+
+  // downstream: reads of an ID and every write in their upstream order, each once
+  a_dn_rd_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dn_ar_ok_q)
+  else $error("lgn_tbu: downstream read out of order, repeated or not accepted upstream");
+
+  a_aw_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dn_aw_ok_q)
+  else $error("lgn_tbu: downstream write out of AW order, repeated or not accepted upstream");
+
+  // epochs: the epoch each bound entry took, from the flips seen at the port
+  logic epoch_q;
+  logic epoch_last_q;
+  logic flip;
+  logic [TBL_DEPTH-1:0] dispatched_prev;
+  logic [TBL_DEPTH-1:0] bound_epoch_q;
+  logic [TBL_DEPTH-1:0] bound_epoch;
+  assign flip = rsp_valid && (rsp_kind == TRSP_FLIP);
+
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      bound_epoch[i] = (dispatched[i] && !dispatched_prev[i]) ? epoch_last_q : bound_epoch_q[i];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      epoch_q <= 1'b0;
+      epoch_last_q <= 1'b0;
+      dispatched_prev <= '0;
+      bound_epoch_q <= '0;
+    end else begin
+      epoch_q <= epoch_q ^ flip;
+      epoch_last_q <= epoch_q;
+      dispatched_prev <= dispatched;
+      bound_epoch_q <= bound_epoch;
+    end
+  end
+
+  a_prev_epoch_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prev_epoch_empty |-> (dispatched & (bound_epoch ^ {TBL_DEPTH{epoch_q}})) == '0)
+  else $error("lgn_tbu: previous epoch reported empty with a bound transaction of it open");
+
+  // A transaction unbound at a flip holds nothing that it may bind with: it binds only after a
+  // lookup of the flip cycle or later, or an answer of a later cycle.
+  logic flip_q;
+  logic [TBL_DEPTH-1:0] grant_prev;
+  logic [TBL_DEPTH-1:0] held_old_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      flip_q <= 1'b0;
+      grant_prev <= '0;
+      held_old_q <= '0;
+    end else begin
+      flip_q <= flip;
+      grant_prev <= lookup_grant;
+      held_old_q <= (held_old_q | ({TBL_DEPTH{flip_q}} & valid_prev & ~dispatched & ~grant_prev)) &
+          ~lookup_grant & ~answer_wait & table_valid;
+    end
+  end
+
+  a_bind_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dispatched & ~dispatched_prev & held_old_q) == '0)
+  else $error("lgn_tbu: a translation held across a flip was bound");
+
+  // a stale answer fills neither the micro-TLB nor a filter
+  a_stale_no_fill :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid && (rsp_kind == TRSP_XLATE) && rsp_stale |-> !fill_valid)
+  else $error("lgn_tbu: a stale answer filled the micro-TLB");
+
+  // Entries and filters that a marker covers are gone after its cycle. The context of each entry
+  // is kept here from its fill, because the micro-TLB keeps it by slot.
+  logic [UTLB_ENTRIES-1:0][DID_W-1:0] entry_did_q;
+  logic [UTLB_ENTRIES-1:0][PID_W-1:0] entry_pid_q;
+  logic [UTLB_ENTRIES-1:0] entry_covered;
+  logic [1:0] filter_covered;
+  logic [UTLB_ENTRIES-1:0] entry_covered_q;
+  logic [1:0] filter_covered_q;
+  logic inval_valid;
+  assign inval_valid = rsp_valid && (rsp_kind == TRSP_INVAL);
+
+  // an entry is its page, the privileged-use flag and the translation, packed in that order
+  logic [UTLB_ENTRIES-1:0][VPN_W-1:0] utlb_vpn;
+  xlate_t [UTLB_ENTRIES-1:0] utlb_xlate;
+
+  always_comb begin
+    for (int e = 0; e < UTLB_ENTRIES; e++) begin
+      utlb_vpn[e] = utlb_entry[e][VPN_W+$bits(xlate_t):$bits(xlate_t)+1];
+      utlb_xlate[e] = utlb_entry[e][$bits(xlate_t)-1:0];
+      entry_covered[e] = inval_valid && utlb_valid[e] && inval_match(
+        entry_did_q[e],
+        entry_pid_q[e],
+        utlb_vpn[e][TAG_VPN_W-1:0],
+        utlb_xlate[e].kind,
+        utlb_xlate[e].vmid,
+        utlb_xlate[e].asid,
+        utlb_xlate[e].is_global,
+        utlb_xlate[e].size,
+        utlb_xlate[e].s1_size,
+        inval
+      );
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      filter_covered[ch] = inval_valid && filter_valid[ch] && inval_match(
+        filter[ch].tag.did,
+        filter[ch].tag.pid,
+        filter[ch].tag.vpn[TAG_VPN_W-1:0],
+        filter[ch].xlate.kind,
+        filter[ch].xlate.vmid,
+        filter[ch].xlate.asid,
+        filter[ch].xlate.is_global,
+        filter[ch].xlate.size,
+        filter[ch].xlate.s1_size,
+        inval
+      );
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_valid) begin
+      entry_did_q[fill_victim] <= fill_did;
+      entry_pid_q[fill_victim] <= fill_pid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      entry_covered_q  <= '0;
+      filter_covered_q <= '0;
+    end else begin
+      entry_covered_q  <= entry_covered;
+      filter_covered_q <= filter_covered;
+    end
+  end
+
+  a_covered_gone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (entry_covered_q & utlb_valid) == '0 && (filter_covered_q & filter_valid) == '0)
+  else $error("lgn_tbu: a micro-TLB entry or filter covered by a marker outlived its cycle");
+
+  // Neighbours as the proofs of the transaction table assume them. A grant takes a free
+  // miss-buffer slot, two grants of a cycle differ, a match names a queued or sent slot, the
+  // central path answers only a slot in use, and a terminating resume frees a stalled one.
+  localparam logic [1:0] MB_FREE = 2'd0;
+  localparam logic [1:0] MB_STALLED = 2'd3;
+  logic answer;
+  assign answer = rsp_valid && (rsp_kind == TRSP_XLATE);
+
+  a_mb_grant_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!alloc_gnt[0] || mb_state[alloc_slot[0]] == MB_FREE) &&
+      (!alloc_gnt[1] || mb_state[alloc_slot[1]] == MB_FREE) &&
+      (!alloc_gnt[2] || mb_state[alloc_slot[2]] == MB_FREE))
+  else $error("lgn_tbu: a miss-buffer grant names a slot in use");
+
+  a_mb_grant_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!(alloc_gnt[0] && alloc_gnt[1]) || alloc_slot[0] != alloc_slot[1]) &&
+      (!(alloc_gnt[0] && alloc_gnt[2]) || alloc_slot[0] != alloc_slot[2]) &&
+      (!(alloc_gnt[1] && alloc_gnt[2]) || alloc_slot[1] != alloc_slot[2]))
+  else $error("lgn_tbu: two miss-buffer grants of one cycle name one slot");
+
+  a_mb_match_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!match[0] || mb_state[match_slot[0]] inside {2'd1, 2'd2}) &&
+      (!match[1] || mb_state[match_slot[1]] inside {2'd1, 2'd2}) &&
+      (!match[2] || mb_state[match_slot[2]] inside {2'd1, 2'd2}))
+  else $error("lgn_tbu: a miss-buffer match names a slot not pending");
+
+  a_mb_answer_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer |-> mb_state[rsp_slot] != MB_FREE)
+  else $error("lgn_tbu: an answer for a free miss-buffer slot");
+
+  a_mb_resume_stalled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resume_term |-> rsp_valid && (rsp_kind == TRSP_RESUME) && (mb_state[rsp_slot] == MB_STALLED))
+  else $error("lgn_tbu: a terminating resume for a slot not stalled");
+
+  // local errors are taken only when offered, read error bursts are sent only once taken, at
+  // most four at a time, and write data is dropped only for a terminated write
+  int err_count;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_count <= 0;
+    end else begin
+      err_count <= err_count + int'(rd_err_take) - int'(rd_err_sent);
+    end
+  end
+
+  a_err_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!rd_err_take || (rd_err_valid && err_count < 4)) && (!rd_err_sent || err_count > 0) &&
+      (!wr_err_take || wr_err_valid))
+  else $error("lgn_tbu: a local error taken without an offer, or sent without one taken");
+
+  a_drop_terminated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_drop_done |-> term[w_drop_index])
+  else $error("lgn_tbu: write data dropped for a transaction not terminated");
+
+endmodule
