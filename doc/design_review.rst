@@ -190,12 +190,15 @@ in the plan, and each row names the test or run that covers it.
        StallRetryAfterFix
    * - M2
      - Lookups every cycle keep the fill queue full while a scan step is
-       due. A forced fill starves the scan, or a due scan lets the fill
-       queue overflow.
-     - missed rule (scan progress), lost fill
+       due. A forced fill starves the scan, or a due scan leaves no room
+       for the arriving fill, which may be the one that a waiting PIN
+       needs.
+     - missed rule (scan progress), lost PIN fill
      - Fills are forced with one free entry left, and a due scan step
-       wins over a forced fill.
-     - ``make model-variants`` (FORCED_FILL_FIRST, FORCE_ONLY_WHEN_FULL),
+       wins over a forced fill. A fill that finds the queue full is
+       dropped, except the first that serves a waiting PIN, which takes
+       one more entry.
+     - ``make model-variants`` (FORCED_FILL_FIRST, NO_PIN_ENTRY),
        ``main_tlb_unit``
    * - M3
      - A lookup holds its SRAM read data behind a second probe while an

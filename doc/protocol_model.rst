@@ -14,8 +14,8 @@ Running the models
 
 ``make model`` needs the Debian package ``rumur`` and a C compiler, and
 installs nothing. It generates each verifier into ``build/model``,
-compiles it with ``-O2 -mcx16 -lpthread``, runs it on every core and
-prints the states explored. It fails when rumur or the compiler is
+compiles it with ``-O2 -mcx16 -lpthread``, runs it on three threads
+and prints the states explored. It fails when rumur or the compiler is
 missing, when either model reports an error, or when the variant of
 DR13 below does not report its counterexample. Rumur runs with
 ``--deadlock-detection stuck``, so a state with no enabled rule is an
@@ -38,8 +38,8 @@ table, and the target fails if it reports anything else or nothing.
        (must fail on the old frame)
    * - ``model-variants``
      - every variant of the findings table, each of which must fail on
-       its own property, and the ``CLEAR_BEATS_FILL`` alternative, which
-       must be clean
+       its own property, and the ``CLEAR_BEATS_FILL`` and
+       ``FORCE_ONLY_WHEN_FULL`` alternatives, which must be clean
 
 Message model
 -------------
@@ -66,7 +66,9 @@ Software
    the whole context), or it switches the device context and writes an
    INVAL of the context. Two SYNCs follow in the ring. The fault handler
    consumes a fault record and resumes the transaction, which is
-   terminated.
+   terminated. In the second start state software instead starts a
+   stream of INVAL commands of the context at a time of its choosing,
+   described below.
 
 Command and fault queues
    The ring holds up to five commands. A SYNC runs the five steps of
@@ -79,18 +81,26 @@ Command and fault queues
 
 Central pipeline
    Arbiter, context stage with a one-context cache that starts empty,
-   context miss buffer, directory walk that reads the device context
-   at one instant and fills the cache later, replays ahead of new
-   requests,
-   main-TLB stage with a fill queue, and stale flags on every request
-   from the context stage until the router accepts its response. An
-   invalidation takes effect atomically as it passes the main-TLB stage.
-   Its filter and scan are in the pipeline model.
+   context miss buffer, directory walker, main-TLB stage with a fill
+   queue, and stale flags on every request from the context stage until
+   the router accepts its response. A request that misses in the context
+   cache waits on the directory walk in flight, or on the next walk when
+   an invalidation has passed the context stage since the walk in
+   flight started. A walk reads the device context at one instant and
+   fills the cache later, unless an invalidation has passed the context
+   stage meanwhile. When it completes, its waiters replay with the
+   context that it read and keep their stale flags, and the other parked
+   requests replay as new lookups. The next walk starts only when no
+   replay is left. Commands enter the context stage ahead of replays and
+   replays ahead of new requests, except that after a command a waiting
+   replay goes first. An invalidation takes effect atomically as it
+   passes the main-TLB stage. Its filter and scan are in the pipeline
+   model.
 
 Walker
    Two walk slots. A request attaches to an active walk of the same
-   context, page and access type whose requests are fresh, otherwise it
-   takes a free slot. A walk reads the PTE at one instant. On completion every
+   context, page and access type whose requests are stale exactly when
+   it is, otherwise it takes a free slot. A walk reads the PTE at one instant. On completion every
    request of the walk gets a response that waits for the router, a
    fresh translation is queued as a fill, and a fault reserves the
    record slot (stall) or terminates.
@@ -110,13 +120,28 @@ TBU
    responses behind earlier same-ID traffic and downstream transactions
    in flight are all modelled.
 
+Invalidation stream
+   Once the stream has started, an INVAL of the context always waits at
+   the context stage, and every directory walk completes only after one
+   has passed it, so no walk fills the cache. Transactions are reads.
+   The stream's invalidation markers pass the main-TLB stage one at a
+   time, which only shortens the router queue. Software does not remap
+   or switch tables and writes no SYNC. New requests cannot enter
+   behind the stream, so the stream checks requests that reached the
+   context stage before it started.
+
 The model leaves out more than one port and the per-port credits, the
 same-page filter and next-page prefetch, eviction from either TLB,
 pinning, the walk cache, stage 2 and nested walks, accessed and dirty
 updates, invalidations other than by address and by context, a RESUME
 that retries, a full fault queue beyond its one slot, MSI writes and
 quiesce. The same-page filter follows the micro-TLB's fill and clear
-rules, so it adds no message of its own.
+rules, so it adds no message of its own. All requests have one device
+ID and process ID, so a parked request replays as a new lookup only when
+it missed behind an invalidation, never for another process ID, and no
+directory walk faults. The liveness property shows that a context miss
+completes under the stream, but not the specification's bound of
+3 x (M + 1) directory reads.
 
 .. list-table:: Properties of ``sync_protocol.m``
    :header-rows: 1
@@ -144,16 +169,21 @@ rules, so it adds no message of its own.
    * - The outstanding counts equal the bound transactions of each
        epoch
      - invariant
-   * - Stale and fresh requests never share a walk
+   * - Stale and fresh requests never share a page walk
      - assertion at walk completion
    * - No walk reads the old context's tables once a SYNC behind the
        context invalidation has completed
      - assertion at the PTE read
    * - No deadlock
      - rumur's stuck-state detection
-   * - From every reachable state, a state in which every transaction
-       has its response and every command has executed can be reached
+   * - From every reachable state outside the stream, a state in which
+       every transaction has its response and every command has executed
+       can be reached
      - rumur liveness property ``all work completes``
+   * - From every reachable state, also under the stream, a state can be
+       reached in which no request is in the context stage, parked or
+       waiting to replay
+     - rumur liveness property ``context misses complete``
 
 Pipeline model
 --------------
@@ -161,11 +191,14 @@ Pipeline model
 ``tlb_pipeline.m`` has one rule, the clock, and each firing is one
 cycle. Its parameters are the input of that cycle, which is nothing, a
 lookup of page A (4 KiB or 2 MiB predicted first), a lookup of page B,
-or an address invalidation of page A, and the fill that the walker
-delivers in that cycle. An old fill of page A can arrive only until the
-first invalidation has entered the context stage, because after that
-every walk of the old table is stale. At most two fills arrive in any
-three cycles, which stands in for the walker's eight slots.
+or an address invalidation of page A, the fill that the walker
+delivers in that cycle, and whether that fill is the first to serve a
+PIN that went to the walker. An old fill of page A can arrive only until
+the first invalidation has entered the context stage, because after that
+every walk of the old table is stale. A fill can arrive in every cycle,
+as the specification allows. A PIN's fill is marked only when it finds
+the queue full, and two such fills are at least two cycles apart,
+because the second PIN goes to the walker after the first fill.
 
 The array has two sets of two ways with valid flops and one victim bit
 per set. Page A has an old and a new 4 KiB entry in set 0 and a new
@@ -175,8 +208,10 @@ read stage that owns the SRAM access of a first probe, and a compare
 stage. A first-probe miss takes a second probe of the other size from
 the compare stage, and the read stage starts no first probe while the
 compare stage holds an invalidation or a request waiting for its second
-probe. The fill queue holds three entries. An invalidation
-takes effect in the cycle that it leaves the compare stage. From then
+probe. The fill queue holds three entries and one more for the fill of
+a waiting PIN. A fill that finds three entries and none leaving is
+dropped, unless it serves a waiting PIN. An invalidation takes effect
+in the cycle that it leaves the compare stage. From then
 on the filter treats every page-A hit as a miss until the scan has read
 both sets and cleared what matched, one cycle after each read. A second
 invalidation waits in the compare stage until the first has finished.
@@ -193,7 +228,7 @@ One SRAM access is granted each cycle, in this order.
      - the scan, when it has had no SRAM cycle in the last three
    * - 2
      - a fill, when the queue holds two of its three entries (the
-       design's seven of eight)
+       design's seven of eight) or more
    * - 3
      - a second probe
    * - 4
@@ -203,10 +238,12 @@ One SRAM access is granted each cycle, in this order.
    * - 6
      - the oldest queued fill
 
-The model leaves out the superpage array, pinning, tree PLRU beyond one
-victim bit, the size predictor and its sticky bits, operations that
-pass the stage unchanged (bypass and context errors), and the router.
-The scan length is two sets, not 512.
+The model leaves out the superpage array, pinning other than the PIN's
+fill, tree PLRU beyond one victim bit, the size predictor and its sticky
+bits, operations that pass the stage unchanged (bypass and context
+errors), and the router. The scan length is two sets, not 512. The
+specification's rate of at most one dropped fill in four cycles is not
+checked.
 
 .. list-table:: Properties of ``tlb_pipeline.m``
    :header-rows: 1
@@ -222,14 +259,19 @@ The scan length is two sets, not 512.
      - invariants
    * - The scan gets at least one SRAM cycle in four
      - assertion
-   * - The fill queue never overflows
-     - assertion
+   * - The first fill that serves a waiting PIN is never dropped
+     - assertion at the fill queue
    * - While an operation is in the read or compare stage, one is
-       answered at least every 12 cycles
+       answered at least every 12 cycles in which no fill arrives
      - assertion on a cycle counter
 
 Rumur's deadlock check adds nothing here, because the clock is always
-enabled. The progress counter stands in for it.
+enabled. The progress counter stands in for it. It counts only cycles
+without a fill, because forced fills hold the SRAM for as long as the
+walker delivers one in every cycle, and with every cycle counted the
+model reports that the pipeline made no progress. In the design such a
+run of fills is bounded, because walks start only from requests that
+have passed the main-TLB stage.
 
 Decisions
 ---------
@@ -243,10 +285,15 @@ must state.
 2. The stale flag is set on requests from the context stage until the
    router accepts their response. A response already accepted is not
    marked, and it reaches the TBU ahead of the invalidation marker.
-3. A directory walk started by a stale request fills nothing. An
-   invalidation drops the context-cache fill of an active directory walk
-   when it enters the context stage and again when it passes the
-   main-TLB stage, and the parked requests are replayed all the same.
+3. An invalidation that enters the context stage while a directory walk
+   is in flight stops the walk's fill, and a request that misses after
+   it waits on the next walk. The waiters of the walk still replay with
+   the context that it read, and keep their stale flag, so a context
+   miss completes however many invalidations arrive. The next walk starts
+   only when every replay of the last one has left, and after a command a
+   waiting replay goes before the next command. A parked request that
+   was not a waiter replays as a new lookup, which clears its stale
+   flag.
 4. A walk's requests are all stale or all fresh. A fresh request
    attaches only to a walk whose requests are fresh.
 5. A translation that reaches a transaction at the head of its order
@@ -267,7 +314,10 @@ must state.
     written, and the scan that starts afterwards removes it.
 11. The SRAM priority is the one in the table above. A fill is forced
     when the queue has one free entry left, and a scan that is due wins
-    over a forced fill. This is finding M2.
+    over a forced fill. A fill that finds the queue full with none
+    leaving is dropped, which costs only a later walk, except the first
+    fill that serves a PIN gone to the walker, which takes one more
+    entry. This is finding M2.
 12. The read stage starts no first probe while the compare stage holds
     an invalidation or a request waiting for its second probe. Read data
     of a lookup that still cannot move into the compare stage, because
@@ -276,17 +326,25 @@ must state.
 13. A scan clear and a fill write of the same way in one cycle may be
     ordered either way. The ``CLEAR_BEATS_FILL`` alternative runs clean,
     because a lost fresh fill is only a later miss.
+14. Fills may be forced only when the queue is full. The
+    ``FORCE_ONLY_WHEN_FULL`` alternative runs clean, because the fill
+    that finds the queue full is dropped and a PIN's fill still finds its
+    extra entry free.
 
 Findings
 --------
 
 The four fixes of the second design review (DR13 to DR16) are part of
 the message model as specified, and each variant below removes one.
-The models found three further faults. M1 is an ordering that the
+The fix of DR14 is now decision 3, which bounds a context miss under any
+number of invalidations, and its two variants remove one half of it
+each. The models found three further faults. M1 is an ordering that the
 architecture leaves open and that loses a RESUME. M2 is a conflict
-between two rules of the architecture (fills forced only when the
-queue is full, and a scan cycle at least one in four). M3 is a hazard
-in an implementation choice that the architecture leaves open.
+between two rules of the architecture (a fill is never lost, and a scan
+cycle at least one in four), which the rule that drops a fill finding
+the queue full resolves, except for the fill that a waiting PIN needs.
+M3 is a hazard in an implementation choice that the architecture leaves
+open.
 
 .. list-table::
    :header-rows: 1
@@ -301,9 +359,13 @@ in an implementation choice that the architecture leaves open.
      - ``sync_protocol.m``
      - old frame used after its SYNC completed
    * - DR14
-     - ``REPLAY_KEEPS_STALE``
+     - ``REPLAY_LOOKS_UP``
      - ``sync_protocol.m``
-     - liveness property ``all work completes`` violated
+     - liveness property ``context misses complete`` violated
+   * - DR14
+     - ``COMMANDS_FIRST``
+     - ``sync_protocol.m``
+     - liveness property ``context misses complete`` violated
    * - DR15
      - ``MERGE_BY_PAGE``
      - ``sync_protocol.m``
@@ -322,9 +384,9 @@ in an implementation choice that the architecture leaves open.
      - ``tlb_pipeline.m``
      - scan got no SRAM cycle in four
    * - M2
-     - ``FORCE_ONLY_WHEN_FULL``
+     - ``NO_PIN_ENTRY``
      - ``tlb_pipeline.m``
-     - fill queue overflow
+     - fill that serves a waiting PIN dropped
    * - M3
      - ``HOLD_READ_DATA``
      - ``tlb_pipeline.m``
@@ -348,13 +410,17 @@ DR13, held translation across two SYNCs
    Seen without the fix: W1 is issued to F0 after the first SYNC has
    completed.
 
-DR14, stale replay
-   Stimulus: with the context cache cold, a read to page P parks on the
-   context miss, and an INVAL reaches the context stage before its
-   directory walk completes. A SYNC follows.
-   Expected: the read is answered and the SYNC completes.
-   Seen without the fix: the read parks and replays for ever, and the
-   SYNC stays in step 2.
+DR14, context miss under invalidations
+   Stimulus: with the context cache cold, a read to page Q parks on the
+   context miss. The command queue then offers an INVAL of the context
+   in every cycle, so one enters the context stage during every
+   directory walk.
+   Expected: the read replays with the context of its walk, marked
+   stale, and is answered.
+   Seen when the waiters look the cache up again (``REPLAY_LOOKS_UP``):
+   no walk fills the cache, and the read parks and replays for ever.
+   Seen when commands always go before replays (``COMMANDS_FIRST``): the
+   read's replay never enters the context stage.
 
 DR15, merge by page
    Stimulus: page P is remapped read-only and the INVAL and SYNC have
@@ -388,13 +454,16 @@ M1, RESUME ahead of its stall response
 
 M2, forced fill against the scan
    Stimulus (main-TLB unit test): lookups every cycle that need second
-   probes, walker fills arriving until the fill queue is full, and an
-   address invalidation whose scan becomes due in a cycle in which the
-   queue is full and a fill arrives.
-   Expected: the scan reads in that cycle, and no fill is lost.
+   probes, walker fills arriving in every cycle, a PIN of a page that
+   misses and goes to the walker, and an address invalidation whose scan
+   becomes due in a cycle in which the queue is full and the PIN's fill
+   arrives.
+   Expected: the scan reads in that cycle, and the PIN's fill takes the
+   extra entry. Another fill in its place may be dropped.
    Seen: when the forced fill wins, the scan goes four cycles without
-   the SRAM. When the scan wins and fills are forced only when the queue
-   is full, the arriving fill overflows the queue.
+   the SRAM. Without the extra entry (``NO_PIN_ENTRY``), the PIN's fill
+   is dropped and the PIN does not find its entry when it is sent
+   again.
 
 M3, held read data
    Stimulus (main-TLB unit test): the old entry of page A is in set 0
@@ -421,67 +490,77 @@ Results
      - Seconds
      - Outcome
    * - ``sync_protocol.m``
-     - 2,397,058
-     - 7,355,972
-     - 78
+     - 3,189,222
+     - 9,670,502
+     - 133
      - clean
    * - ``tlb_pipeline.m``
-     - 2,865,981
-     - 32,566,753
-     - 181
+     - 2,089,269
+     - 31,771,691
+     - 92
      - clean
    * - ``tlb_pipeline.m``, ``CLEAR_BEATS_FILL``
-     - 2,927,232
-     - 33,124,265
-     - 124
+     - 2,134,405
+     - 32,452,523
+     - 203
+     - clean
+   * - ``tlb_pipeline.m``, ``FORCE_ONLY_WHEN_FULL``
+     - 3,558,862
+     - 67,129,320
+     - 157
      - clean
    * - ``sync_protocol.m``, ``FLIP_KEEPS_HELD``
-     - 32,043
-     - 80,800
-     - 0
+     - 58,670
+     - 149,165
+     - 1
      - DR13 found
-   * - ``sync_protocol.m``, ``REPLAY_KEEPS_STALE``
-     - 2,419,242
-     - 7,418,020
-     - 105
+   * - ``sync_protocol.m``, ``REPLAY_LOOKS_UP``
+     - 2,809,485
+     - 8,546,592
+     - 119
+     - DR14 found
+   * - ``sync_protocol.m``, ``COMMANDS_FIRST``
+     - 3,183,034
+     - 9,651,592
+     - 138
      - DR14 found
    * - ``sync_protocol.m``, ``MERGE_BY_PAGE``
-     - 1,145,075
-     - 3,363,002
-     - 13
+     - 797,571
+     - 2,251,284
+     - 7
      - DR15 found
    * - ``sync_protocol.m``, ``RING_RESUME_ONLY``
-     - 283,002
-     - 789,533
-     - 4
+     - 1,895,424
+     - 5,641,877
+     - 33
      - DR16 found
    * - ``sync_protocol.m``, ``RECORD_BEFORE_RESPONSE``
-     - 3,666
-     - 7,404
+     - 14,389
+     - 34,933
      - 0
      - M1 found
    * - ``tlb_pipeline.m``, ``FORCED_FILL_FIRST``
-     - 522,917
-     - 4,249,196
-     - 12
+     - 434,814
+     - 4,425,140
+     - 9
      - M2 found
-   * - ``tlb_pipeline.m``, ``FORCE_ONLY_WHEN_FULL``
-     - 984,721
-     - 6,184,575
-     - 10
+   * - ``tlb_pipeline.m``, ``NO_PIN_ENTRY``
+     - 1,102,586
+     - 13,415,334
+     - 31
      - M2 found
    * - ``tlb_pipeline.m``, ``HOLD_READ_DATA``
-     - 2,741,708
-     - 26,528,849
-     - 106
+     - 3,085,103
+     - 43,559,702
+     - 251
      - M3 found
 
 The runs shared the eight cores with other jobs at a load average of
-about 20, so the times vary from run to run. A clean run explores
+about 28, so the times vary from run to run. A clean run explores
 the whole state space and always reports the same counts. A run that
 finds an error stops at the first one, so its counts depend on thread
 timing, and ``MERGE_BY_PAGE`` can report either of its two properties.
-``make model`` took 4 minutes 43 seconds and ``make model-variants``
-6 minutes 51 seconds, compiles included. ``REPLAY_KEEPS_STALE`` explores
-its whole state space before it reports, because rumur decides a
-liveness property after exploration.
+``make model`` took 4 minutes 27 seconds and ``make model-variants``
+17 minutes 38 seconds, compiles included. ``REPLAY_LOOKS_UP`` and
+``COMMANDS_FIRST`` explore their whole state space before they report,
+because rumur decides a liveness property after exploration.

@@ -1,7 +1,7 @@
 MODEL_BUILD := $(if $(BUILD),$(BUILD),build)/model
 MODEL_RUMUR ?= rumur
 MODEL_CC ?= cc
-MODEL_RUMUR_FLAGS := --deadlock-detection stuck --colour off
+MODEL_RUMUR_FLAGS := --deadlock-detection stuck --colour off --threads 3
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_LDLIBS := -lpthread
 
@@ -10,25 +10,27 @@ MODEL_NAMES := sync_protocol tlb_pipeline
 # variants that undo one decision each, with the properties (extended regular expression) they must break
 MODEL_VARIANTS := \
   sync_protocol.FLIP_KEEPS_HELD \
-  sync_protocol.REPLAY_KEEPS_STALE \
+  sync_protocol.REPLAY_LOOKS_UP \
+  sync_protocol.COMMANDS_FIRST \
   sync_protocol.MERGE_BY_PAGE \
   sync_protocol.RING_RESUME_ONLY \
   sync_protocol.RECORD_BEFORE_RESPONSE \
   tlb_pipeline.FORCED_FILL_FIRST \
-  tlb_pipeline.FORCE_ONLY_WHEN_FULL \
+  tlb_pipeline.NO_PIN_ENTRY \
   tlb_pipeline.HOLD_READ_DATA
 
 MODEL_EXPECT.sync_protocol.FLIP_KEEPS_HELD := old frame used after its SYNC completed
-MODEL_EXPECT.sync_protocol.REPLAY_KEEPS_STALE := liveness property "all work completes" violated
+MODEL_EXPECT.sync_protocol.REPLAY_LOOKS_UP := liveness property "context misses complete" violated
+MODEL_EXPECT.sync_protocol.COMMANDS_FIRST := liveness property "context misses complete" violated
 MODEL_EXPECT.sync_protocol.MERGE_BY_PAGE := write issued through a read-only translation|fault reported for an access that the page table allowed
 MODEL_EXPECT.sync_protocol.RING_RESUME_ONLY := deadlock
 MODEL_EXPECT.sync_protocol.RECORD_BEFORE_RESPONSE := RESUME for a transaction that is not stalled
 MODEL_EXPECT.tlb_pipeline.FORCED_FILL_FIRST := scan got no sram cycle in four
-MODEL_EXPECT.tlb_pipeline.FORCE_ONLY_WHEN_FULL := fill queue overflow
+MODEL_EXPECT.tlb_pipeline.NO_PIN_ENTRY := fill that serves a waiting PIN dropped
 MODEL_EXPECT.tlb_pipeline.HOLD_READ_DATA := lookup behind an invalidation hit the entry it covers
 
 # alternatives that the design may take either way, each of which must run clean
-MODEL_ALTERNATIVES := tlb_pipeline.CLEAR_BEATS_FILL
+MODEL_ALTERNATIVES := tlb_pipeline.CLEAR_BEATS_FILL tlb_pipeline.FORCE_ONLY_WHEN_FULL
 
 .PHONY: model model-variants model-tool
 

@@ -1,7 +1,8 @@
 const
   -- variants that undo one decision each (all false for the design as specified)
   FLIP_KEEPS_HELD : false;
-  REPLAY_KEEPS_STALE : false;
+  REPLAY_LOOKS_UP : false;
+  COMMANDS_FIRST : false;
   MERGE_BY_PAGE : false;
   RING_RESUME_ONLY : false;
   RECORD_BEFORE_RESPONSE : false;
@@ -68,7 +69,9 @@ type
     AT_ARBITER,
     AT_CONTEXT,
     AT_PARKED,
+    AT_ATTACHED,
     AT_REPLAY,
+    AT_REPLAY_WALK,
     AT_TLB,
     AT_WALK_QUEUE,
     AT_WALK,
@@ -94,6 +97,7 @@ type
     op : stage_op_t;
     by_context : boolean;
     tx : tx_t;
+    direct : boolean;
   end;
 
   walk_t : record
@@ -149,7 +153,8 @@ var
   directory_walk_active : boolean;
   directory_walk_read : boolean;
   directory_walk_context : context_t;
-  directory_walk_no_fill : boolean;
+  directory_walk_killed : boolean;
+  replay_turn : boolean;
   context_stage : stage_t;
   tlb_stage : stage_t;
   main_tlb : array [translation_t] of boolean;
@@ -173,6 +178,10 @@ var
   record_tx : tx_t;
   handler : handler_t;
   handler_tx : tx_t;
+
+  -- commands wait at the context stage for ever once the stream is on
+  stream_mode : boolean;
+  stream_on : boolean;
 
   -- checker
   inval_executed : boolean;
@@ -370,6 +379,27 @@ begin
   return false;
 end;
 
+function replay_waiting() : boolean;
+begin
+  for i : tx_t do
+    if request[i].location = AT_REPLAY | request[i].location = AT_REPLAY_WALK then return true; end;
+  end;
+  return false;
+end;
+
+-- a request between its first context lookup and the main-TLB stage
+function context_miss_pending() : boolean;
+begin
+  for i : tx_t do
+    switch request[i].location
+    case AT_CONTEXT, AT_PARKED, AT_ATTACHED, AT_REPLAY, AT_REPLAY_WALK:
+      return true;
+    else
+    end;
+  end;
+  return false;
+end;
+
 function slot_stale(s : slot_t) : boolean;
 begin
   for i : tx_t do
@@ -417,8 +447,8 @@ begin
   ring_tail := ring_tail + 1;
 end;
 
-ruleset q : boolean do
-startstate "page P cached, page Q mapped or not"
+ruleset q : boolean; stream : boolean do
+startstate "page P cached, page Q mapped or not, invalidation stream or not"
 begin
   pte_p := OLD_RW;
   q_mapped := q;
@@ -445,7 +475,8 @@ begin
   directory_walk_active := false;
   undefine directory_walk_read;
   undefine directory_walk_context;
-  undefine directory_walk_no_fill;
+  undefine directory_walk_killed;
+  replay_turn := false;
   undefine context_stage;
   context_stage.valid := false;
   undefine tlb_stage;
@@ -471,6 +502,9 @@ begin
   handler := HANDLER_IDLE;
   undefine handler_tx;
 
+  stream_mode := stream;
+  stream_on := false;
+
   inval_executed := false;
   covering_sync_done := false;
 end;
@@ -480,7 +514,7 @@ end;
 
 ruleset t : translation_t do
   rule "software remaps page P"
-    software = SW_START & (t = NEW_RW | t = NEW_RO)
+    software = SW_START & !stream_mode & (t = NEW_RW | t = NEW_RO)
   ==>
   begin
     pte_p := t;
@@ -494,7 +528,7 @@ ruleset t : translation_t do
 end;
 
 rule "software switches the device context to new tables"
-  software = SW_START
+  software = SW_START & !stream_mode
 ==>
 begin
   context_memory := CONTEXT_NEW;
@@ -526,7 +560,7 @@ begin
 end;
 
 rule "fault handler writes RESUME to the register"
-  handler = HANDLER_RESUME & !RING_RESUME_ONLY
+  handler = HANDLER_RESUME & !RING_RESUME_ONLY & router_count < ROUTER_DEPTH
 ==>
 begin
   router_push(ITEM_RESUME, handler_tx);
@@ -543,12 +577,22 @@ begin
   undefine handler_tx;
 end;
 
+rule "invalidation stream starts"
+  stream_mode & !stream_on & !inval_waiting
+==>
+begin
+  stream_on := true;
+  inval_waiting := true;
+  inval_by_context := true;
+end;
+
 -- upstream master
 
 ruleset p : page_t; a : access_t; id : axi_id_t; d : boolean do
   rule "transaction arrives"
     exists i : tx_t do tx[i].phase = TX_IDLE end
     & (d -> (a = ACCESS_WRITE & tx[0].phase != TX_IDLE & tx[0].access = ACCESS_READ))
+    & (stream_mode -> a = ACCESS_READ)
   ==>
   var i : tx_t;
   begin
@@ -689,46 +733,60 @@ end;
 
 -- context stage
 
+-- after a command a waiting replay goes first, so that commands cannot hold back a directory walk's answers
 rule "command operation enters the context stage"
-  inval_waiting & !context_stage.valid
+  inval_waiting & !context_stage.valid & (COMMANDS_FIRST | !replay_turn | !replay_waiting())
 ==>
 begin
   for i : tx_t do
     switch request[i].location
-    case AT_PARKED, AT_REPLAY, AT_TLB, AT_WALK_QUEUE, AT_WALK, AT_WALK_RESPONSE:
+    case AT_PARKED, AT_ATTACHED, AT_REPLAY, AT_REPLAY_WALK, AT_TLB, AT_WALK_QUEUE, AT_WALK, AT_WALK_RESPONSE:
       request[i].stale := true;
     else
     end;
   end;
-  if directory_walk_active then directory_walk_no_fill := true; end;
+  if directory_walk_active then directory_walk_killed := true; end;
   if inval_by_context then
     context_valid := false;
     undefine context_cached;
   end;
-  inval_waiting := false;
   context_stage.valid := true;
   context_stage.op := OP_INVAL;
   context_stage.by_context := inval_by_context;
-  undefine inval_by_context;
   undefine context_stage.tx;
+  context_stage.direct := false;
+  replay_turn := true;
+  if !stream_on then
+    inval_waiting := false;
+    undefine inval_by_context;
+  end;
 end;
 
 ruleset i : tx_t do
   rule "parked request replays"
-    request[i].location = AT_REPLAY & !inval_waiting & !context_stage.valid
+    (request[i].location = AT_REPLAY | request[i].location = AT_REPLAY_WALK)
+    & !context_stage.valid & (!inval_waiting | (replay_turn & !COMMANDS_FIRST))
   ==>
   begin
-    if !REPLAY_KEEPS_STALE then request[i].stale := false; end;
-    request[i].location := AT_CONTEXT;
     context_stage.valid := true;
     context_stage.op := OP_REQUEST;
     undefine context_stage.by_context;
     context_stage.tx := i;
+    context_stage.direct := request[i].location = AT_REPLAY_WALK;
+    if request[i].location = AT_REPLAY_WALK then
+      request[i].context := directory_walk_context;
+    else
+      request[i].stale := false;
+    end;
+    request[i].location := AT_CONTEXT;
+    replay_turn := false;
+    if !exists j : tx_t do request[j].location = AT_REPLAY_WALK end then
+      undefine directory_walk_context;
+    end;
   end;
 
   rule "arbiter grants a request"
-    request[i].location = AT_ARBITER & !inval_waiting & !context_stage.valid
-    & !exists j : tx_t do request[j].location = AT_REPLAY end
+    request[i].location = AT_ARBITER & !inval_waiting & !context_stage.valid & !replay_waiting()
   ==>
   begin
     request[i].location := AT_CONTEXT;
@@ -736,37 +794,54 @@ ruleset i : tx_t do
     context_stage.op := OP_REQUEST;
     undefine context_stage.by_context;
     context_stage.tx := i;
+    context_stage.direct := false;
   end;
 end;
 
 rule "context stage passes an operation on"
   context_stage.valid & !tlb_stage.valid
-  & (context_stage.op = OP_INVAL | context_valid)
+  & (context_stage.op = OP_INVAL | context_stage.direct | context_valid)
 ==>
 begin
+  if context_stage.op = OP_REQUEST & !context_stage.direct then
+    request[context_stage.tx].context := context_cached;
+  end;
   if context_stage.op = OP_REQUEST then
     request[context_stage.tx].location := AT_TLB;
-    request[context_stage.tx].context := context_cached;
   end;
   tlb_stage := context_stage;
   undefine context_stage;
   context_stage.valid := false;
 end;
 
+-- a miss behind an invalidation waits for the next walk, whose context was read after it
 rule "context miss parks the request"
-  context_stage.valid & context_stage.op = OP_REQUEST & !context_valid
+  context_stage.valid & context_stage.op = OP_REQUEST & !context_stage.direct & !context_valid
 ==>
 var i : tx_t;
 begin
   i := context_stage.tx;
-  request[i].location := AT_PARKED;
-  if !directory_walk_active then
-    directory_walk_active := true;
-    directory_walk_read := false;
-    directory_walk_no_fill := request[i].stale;
+  if directory_walk_active & !directory_walk_killed then
+    request[i].location := AT_ATTACHED;
+  else
+    request[i].location := AT_PARKED;
   end;
   undefine context_stage;
   context_stage.valid := false;
+end;
+
+-- the walker's outputs hold until every waiter of the last walk has replayed
+rule "directory walk starts"
+  !directory_walk_active & !replay_waiting()
+  & exists i : tx_t do request[i].location = AT_PARKED end
+==>
+begin
+  directory_walk_active := true;
+  directory_walk_read := false;
+  directory_walk_killed := false;
+  for i : tx_t do
+    if request[i].location = AT_PARKED then request[i].location := AT_ATTACHED; end;
+  end;
 end;
 
 rule "directory walk reads the device context"
@@ -777,28 +852,40 @@ begin
   directory_walk_context := context_memory;
 end;
 
+-- under the stream an invalidation passes every walk
 rule "directory walk completes"
-  directory_walk_active & directory_walk_read
+  directory_walk_active & directory_walk_read & (!stream_mode | directory_walk_killed)
 ==>
+var direct : boolean;
 begin
-  if !directory_walk_no_fill then
+  if !directory_walk_killed then
     context_valid := true;
     context_cached := directory_walk_context;
   end;
+  direct := false;
+  for i : tx_t do
+    if request[i].location = AT_ATTACHED then
+      if REPLAY_LOOKS_UP then
+        request[i].location := AT_REPLAY;
+      else
+        request[i].location := AT_REPLAY_WALK;
+        direct := true;
+      end;
+    elsif request[i].location = AT_PARKED then
+      request[i].location := AT_REPLAY;
+    end;
+  end;
   directory_walk_active := false;
   undefine directory_walk_read;
-  undefine directory_walk_context;
-  undefine directory_walk_no_fill;
-  for i : tx_t do
-    if request[i].location = AT_PARKED then request[i].location := AT_REPLAY; end;
-  end;
+  undefine directory_walk_killed;
+  if !direct then undefine directory_walk_context; end;
 end;
 
 -- main-TLB stage
 
 ruleset t : translation_t do
   rule "main-TLB hit"
-    tlb_stage.valid & tlb_stage.op = OP_REQUEST
+    tlb_stage.valid & tlb_stage.op = OP_REQUEST & router_count < ROUTER_DEPTH
     & main_tlb[t] & page_of(t) = tx[tlb_stage.tx].page & permits(t, tx[tlb_stage.tx].access)
   ==>
   var i : tx_t;
@@ -826,15 +913,16 @@ begin
   tlb_stage.valid := false;
 end;
 
+-- the stream's markers pass one at a time, which only shortens the router queue
 rule "invalidation passes the main-TLB stage"
-  tlb_stage.valid & tlb_stage.op = OP_INVAL
+  tlb_stage.valid & tlb_stage.op = OP_INVAL & router_count < ROUTER_DEPTH
+  & !(stream_on & exists k : router_index_t do k < router_count & router[k].kind = ITEM_INVAL_CONTEXT end)
 ==>
 begin
   main_tlb[OLD_RW] := false;
   main_tlb[NEW_RW] := false;
   main_tlb[NEW_RO] := false;
   for t : translation_t do fill_pending[t] := false; end;
-  if directory_walk_active then directory_walk_no_fill := true; end;
   if tlb_stage.by_context then
     main_tlb[Q_RW] := false;
     router_push(ITEM_INVAL_CONTEXT, 0);
@@ -862,7 +950,7 @@ end;
 function joins_walk(s : slot_t; i : tx_t) : boolean;
 begin
   if !walk[s].active then return false; end;
-  return walk[s].context = request[i].context & walk[s].page = tx[i].page & !slot_stale(s)
+  return walk[s].context = request[i].context & walk[s].page = tx[i].page & slot_stale(s) = request[i].stale
          & (MERGE_BY_PAGE | walk[s].access = tx[i].access);
 end;
 
@@ -957,7 +1045,7 @@ end;
 
 ruleset i : tx_t do
   rule "router accepts a walker response"
-    request[i].location = AT_WALK_RESPONSE
+    request[i].location = AT_WALK_RESPONSE & router_count < ROUTER_DEPTH
   ==>
   begin
     request[i].location := AT_ROUTER;
@@ -1078,4 +1166,7 @@ invariant "epoch counts match bound transactions"
   end;
 
 liveness "all work completes"
-  finished();
+  stream_mode | finished();
+
+liveness "context misses complete"
+  !context_miss_pending();

@@ -3,6 +3,7 @@ const
   HOLD_READ_DATA : false;
   FORCED_FILL_FIRST : false;
   FORCE_ONLY_WHEN_FULL : false;
+  NO_PIN_ENTRY : false;
   CLEAR_BEATS_FILL : false;
 
   FILL_DEPTH : 3;
@@ -46,9 +47,10 @@ var
   tag : array [set_t] of array [way_t] of entry_t;
   victim : array [set_t] of way_t;
 
-  fill_queue : array [0..FILL_DEPTH-1] of entry_t;
-  fill_count : 0..FILL_DEPTH;
-  fill_history : array [0..1] of boolean;
+  -- one entry beyond the depth, which only the fill of a waiting PIN may take
+  fill_queue : array [0..FILL_DEPTH] of entry_t;
+  fill_count : 0..FILL_DEPTH+1;
+  pin_fill_last : boolean;
 
   context_stage : op_t;
   read_stage : op_t;
@@ -129,8 +131,7 @@ startstate begin
 
   undefine fill_queue;
   fill_count := 0;
-  fill_history[0] := false;
-  fill_history[1] := false;
+  pin_fill_last := false;
 
   clear_op(context_stage);
   clear_op(read_stage);
@@ -149,11 +150,14 @@ startstate begin
   stall_cycles := 0;
 end;
 
-ruleset input : input_t; fill_in : fill_input_t do
+-- a fill that finds the queue full may be the first to serve a PIN that went to the walker; two
+-- such fills are two cycles apart at least, because the second PIN goes to the walker after the
+-- first fill
+ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
   rule "clock"
     (input != IN_INVAL | invals_issued < INVAL_LIMIT)
-    & (fill_in = FILL_NONE | !(fill_history[0] & fill_history[1]))
     & (fill_in != FILL_A_OLD_4K | !inval_entered)
+    & (!pin_fill | (fill_in != FILL_NONE & fill_count >= FILL_DEPTH & !pin_fill_last))
   ==>
   var user : user_t;
   var scan_forced : boolean;
@@ -180,7 +184,7 @@ ruleset input : input_t; fill_in : fill_input_t do
     -- sram port arbitration
     scan_forced := inval_active & scan_next < 2 & scan_wait = SCAN_EVERY - 1;
     if FORCE_ONLY_WHEN_FULL then
-      fill_forced := fill_count = FILL_DEPTH;
+      fill_forced := fill_count >= FILL_DEPTH;
     else
       fill_forced := fill_count >= FILL_DEPTH - 1;
     end;
@@ -212,7 +216,7 @@ ruleset input : input_t; fill_in : fill_input_t do
       end;
       fill_value := fill_queue[0];
       fill_written := true;
-      for k : 0..FILL_DEPTH-1 do
+      for k : 0..FILL_DEPTH do
         if k + 1 < fill_count then fill_queue[k] := fill_queue[k + 1]; end;
       end;
       undefine fill_queue[fill_count - 1];
@@ -342,17 +346,21 @@ ruleset input : input_t; fill_in : fill_input_t do
 
     -- walker fills
     if fill_in != FILL_NONE then
-      assert fill_count < FILL_DEPTH "fill queue overflow";
-      fill_queue[fill_count] := fill_entry(fill_in);
-      fill_count := fill_count + 1;
+      if fill_count < FILL_DEPTH | (pin_fill & !NO_PIN_ENTRY & fill_count = FILL_DEPTH) then
+        fill_queue[fill_count] := fill_entry(fill_in);
+        fill_count := fill_count + 1;
+      else
+        -- a dropped fill only costs the walk of a later miss
+        assert !pin_fill "fill that serves a waiting PIN dropped";
+      end;
     end;
-    fill_history[1] := fill_history[0];
-    fill_history[0] := fill_in != FILL_NONE;
+    pin_fill_last := pin_fill;
 
-    -- progress
+    -- progress, counted in cycles without a fill, because forced fills may hold the sram for as
+    -- long as the walker delivers one a cycle
     if answered | !(read_stage.valid | compare_stage.valid) then
       stall_cycles := 0;
-    else
+    elsif fill_in = FILL_NONE then
       assert stall_cycles < PROGRESS_LIMIT "pipeline made no progress";
       stall_cycles := stall_cycles + 1;
     end;
@@ -360,7 +368,7 @@ ruleset input : input_t; fill_in : fill_input_t do
 end;
 
 invariant "no old fill queued behind an invalidation"
-  inval_passed -> forall k : 0..FILL_DEPTH-1 do k < fill_count -> fill_queue[k] != A_OLD_4K end;
+  inval_passed -> forall k : 0..FILL_DEPTH do k < fill_count -> fill_queue[k] != A_OLD_4K end;
 
 invariant "no old entry left once an invalidation has finished"
   inval_finished -> forall s : set_t do forall w : way_t do valid[s][w] -> tag[s][w] != A_OLD_4K end end;
