@@ -1556,12 +1556,12 @@ when it is retried.
 A walk result waits in the main TLB's fill queue of eight until it is
 written. A result that arrives while the queue holds eight and none is
 written in that cycle is dropped. A drop only costs a walk, because the
-next miss of the page walks again, so the reference model does not
-model it. The walker may deliver one result per cycle, and while a scan
-takes its one cycle in four, at most one result in four cycles is
-dropped. After a PIN has missed and gone to the walker, the first result
-of its page that allows its access is never dropped, so the PIN finds the
-entry when the command queue sends it again.
+next miss of the page walks again, so the reference model does not model
+it. The queue only fills up while the walker delivers results in most
+cycles and a scan takes its cycles. After a PIN has missed and gone to
+the walker, the first result of its page that allows its access is never
+dropped, so the PIN finds the entry when the command queue sends it
+again.
 
 Commands and SYNC
 -----------------
@@ -1914,8 +1914,10 @@ cycle it passes the main-TLB stage:
    probes its two sets and the superpage array, and scans as well while
    split nested entries may exist. Stage-2, address-space and VMID
    invalidations scan. INVAL_ALL clears every valid bit at once.
-2. Every fill not yet written to the main TLB, the walk cache or the
-   context cache is dropped.
+2. Every fill not yet written to the main TLB or the walk cache is
+   dropped. A context-cache fill is stopped earlier, as the invalidation
+   passes the context stage, because a directory walk marked stale there
+   fills nothing.
 3. Matching walk-cache entries are cleared.
 4. An invalidation marker enters the response stream of every port,
    behind every response that left the pipeline before it. Each port
@@ -2119,9 +2121,10 @@ accept every order.
        gets at least one cycle in four.
    * - Invalidation and a directory walk
      - The parked requests become stale, the walk does not fill the
-       context cache, and the parked requests are replayed when it
-       completes. The replay clears their stale flag, and they read the
-       context afresh.
+       context cache, and the parked requests are replayed with the
+       context that the walk read when it completes. They keep their
+       stale flag, so they are answered but fill nothing, and a SYNC
+       waits for them.
    * - Invalidation and a response in flight
      - A response that left the pipeline before the invalidation
        reaches its port before the marker, may fill the micro-TLB, and

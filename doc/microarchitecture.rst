@@ -220,15 +220,15 @@ holds an earlier request, so every earlier response has either left or
 is marked stale when it passes.
 
 The walker has no ready signal, so a fill that arrives while the queue
-holds eight and none is written in that cycle is dropped. The queue can
-only be full in the cycle of a due scan step, because a forced fill is
-written in every other cycle. When a PIN goes to the walker, the stage
-keeps its key, access and SUM bit, and the first fill of that page whose
-entry allows the access may take a ninth queue entry. The next cycle
-always writes a fill, so the ninth entry is free again before it can be
-needed. The queue has a tenth entry for a push in the cycle of a pop at
-that level, which the common FIFO refuses while it is full. A dropped
-fill still sets its size's sticky bit.
+holds eight and none is written in that cycle is dropped. A forced fill
+is written in every cycle that is not a due scan step, so the queue
+stays full only while fills keep arriving in most cycles. When a PIN
+goes to the walker, the stage keeps its key, access and SUM bit, and the
+first fill of that page whose entry allows the access may take a ninth
+queue entry. The next cycle always writes a fill, so the ninth entry is
+free again before it can be needed. The queue has a tenth entry for a
+push in the cycle of a pop at that level, which the common FIFO refuses
+while it is full. A dropped fill still sets its size's sticky bit.
 
 The valid, pinned and PLRU bits of each set are flops with two read
 ports. One reads the fill's set for the victim. The other reads the set
