@@ -37,3 +37,4 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_tbu_ctl_if.sv" -match "*'perf_utlb
 // the proof checkers take whole records and compare only their tags, keys, states and stale flags
 lint_off -rule UNUSEDSIGNAL -file "rtl/ptw/lgn_ptw_formal_chk.sv" -match "*Bits of*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctx_cache/lgn_ctx_cache_formal_chk.sv" -match "*Bits of*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/main_tlb/lgn_main_tlb_formal_chk.sv" -match "*Bits of*"

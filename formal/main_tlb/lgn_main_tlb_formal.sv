@@ -1,0 +1,240 @@
+module lgn_main_tlb_formal
+  import lgn_pkg::*;
+  import lgn_main_tlb_pkg::*;
+#(
+    parameter int unsigned TLB_SETS        = 4,
+    parameter int unsigned SP_ENTRIES      = 4,
+    parameter int unsigned TLB_FILLQ_DEPTH = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic      op_valid_i,
+    input pipe_op_t  op_i,
+    input logic      rsp_ready_i,
+    input logic      fill_valid_i,
+    input tlb_fill_t fill_i,
+
+    // the watched entry
+    input xlate_kind_e                 watch_kind_i,
+    input logic        [   VMID_W-1:0] watch_vmid_i,
+    input logic        [   ASID_W-1:0] watch_asid_i,
+    input logic                        watch_global_i,
+    input page_size_e                  watch_size_i,
+    input page_size_e                  watch_s1_size_i,
+    input logic        [TAG_VPN_W-1:0] watch_vpn_i
+);
+
+  lgn_stream_if #(.T(pipe_op_t)) op_in ();
+  lgn_stream_if #(.T(crsp_t)) rsp_out ();
+  lgn_flow_if #(.T(walk_req_t)) walk_out ();
+  lgn_flow_if #(.T(tlb_fill_t)) fill_in ();
+  lgn_flow_if #(.T(credit_t)) credit_out ();
+  lgn_flow_if #(.T(pred_update_t)) pred_out ();
+  lgn_flow_if #(.T(inval_t)) inval_out ();
+  lgn_sync_status_if sync ();
+  lgn_perf_if perf ();
+
+  logic busy;
+
+  assign op_in.valid = op_valid_i;
+  assign op_in.data = op_i;
+  assign rsp_out.ready = rsp_ready_i;
+  assign fill_in.valid = fill_valid_i;
+  assign fill_in.data = fill_i;
+
+  lgn_main_tlb #(
+      .TLB_SETS       (TLB_SETS),
+      .SP_ENTRIES     (SP_ENTRIES),
+      .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH)
+  ) u_dut (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .op_in     (op_in),
+      .rsp_out   (rsp_out),
+      .walk_out  (walk_out),
+      .fill_in   (fill_in),
+      .credit_out(credit_out),
+      .pred_out  (pred_out),
+      .inval_out (inval_out),
+      .sync      (sync),
+      .perf      (perf),
+      .busy_o    (busy)
+  );
+
+  // start in reset
+  logic initialized = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    initialized <= initialized || !rst_ni;
+  end
+
+  assume property (@(posedge clk_i) initialized || !rst_ni);
+
+  // the context stage holds an operation until it is taken
+  logic     op_waiting;
+  pipe_op_t op_waiting_data;
+
+  always_ff @(posedge clk_i) begin
+    op_waiting <= rst_ni && op_valid_i && !op_in.ready;
+    op_waiting_data <= op_i;
+  end
+
+  assume property (@(posedge clk_i) !op_waiting || (op_valid_i && op_i == op_waiting_data));
+
+  // the context stage resolves a request only as a translation, a fault or a termination
+  assume property (@(posedge clk_i) !op_valid_i || op_i.kind != POP_REQ || !op_i.resolved ||
+      op_i.status != XS_PIN_LIMIT);
+
+  // one entry watched, the same in every cycle
+  logic                        watch_set;
+  xlate_kind_e                 watch_kind;
+  logic        [   VMID_W-1:0] watch_vmid;
+  logic        [   ASID_W-1:0] watch_asid;
+  logic                        watch_global;
+  page_size_e                  watch_size;
+  page_size_e                  watch_s1_size;
+  logic        [TAG_VPN_W-1:0] watch_vpn;
+
+  always_ff @(posedge clk_i) begin
+    watch_set <= 1'b1;
+    watch_kind <= watch_kind_i;
+    watch_vmid <= watch_vmid_i;
+    watch_asid <= watch_asid_i;
+    watch_global <= watch_global_i;
+    watch_size <= watch_size_i;
+    watch_s1_size <= watch_s1_size_i;
+    watch_vpn <= watch_vpn_i;
+  end
+
+  assume property (@(posedge clk_i) !watch_set ||
+      (watch_kind_i == watch_kind && watch_vmid_i == watch_vmid && watch_asid_i == watch_asid &&
+       watch_global_i == watch_global && watch_size_i == watch_size &&
+       watch_s1_size_i == watch_s1_size && watch_vpn_i == watch_vpn));
+  assume property (@(posedge clk_i) watch_kind_i != KIND_BYPASS);
+
+`ifdef SMALL_ALPHABET
+  // bounded task only: page numbers vary in the set index bits and one bit at each superpage
+  // boundary, VMIDs and ASIDs take two values, and fields that no tag compares are zero
+  localparam logic [TAG_VPN_W-1:0] VPN_FREE = TAG_VPN_W'(38'h00_0804_0607);
+
+  function automatic logic small_entry(input tlb_entry_t entry);
+    return (entry.vpn & ~VPN_FREE) == '0 && entry.vmid < 2 && entry.asid < 2 && entry.ppn == '0;
+  endfunction
+
+  assume property (@(posedge clk_i) small_entry(fill_i.entry) && fill_i.ctx_idx == '0);
+  assume property (@(posedge clk_i) (watch_vpn_i & ~VPN_FREE) == '0 && watch_vmid_i < 2 &&
+      watch_asid_i < 2);
+  assume property (@(posedge clk_i) (op_i.req.req.vpn & ~VPN_W'(VPN_FREE)) == '0 &&
+      op_i.req.req.did == '0 && op_i.req.req.pid == '0 && op_i.req.req.slot == '0 &&
+      op_i.req.port == '0 && op_i.ctx.vmid < 2 && op_i.ctx.asid < 2 && op_i.ctx.s1_root == '0 &&
+      op_i.ctx.s2_root == '0 && op_i.pred.idx == '0 && op_i.cause == CAUSE_NONE &&
+      (op_i.inval.vpn & ~VPN_FREE) == '0 && op_i.inval.vmid < 2 && op_i.inval.asid < 2 &&
+      op_i.inval.did == '0 && op_i.inval.pid == '0 && !op_i.inval.pid_valid &&
+      !op_i.req.req.prefetch && !op_i.ctx.ade && !op_i.ctx.stall && !op_i.ctx.suppress &&
+      !op_i.ctx.pide && op_i.ctx.s1_fmt == S1_SV39 && op_i.ctx.s2_fmt == S2_SV39X4);
+`endif
+
+  // an entry of the watched tag
+  function automatic logic watched(input tlb_entry_t entry);
+    return entry.kind == watch_kind_i && entry.vmid == watch_vmid_i &&
+        entry.asid == watch_asid_i && entry.is_global == watch_global_i &&
+        entry.size == watch_size_i && entry.s1_size == watch_s1_size_i &&
+        entry.vpn == watch_vpn_i;
+  endfunction
+
+  // the watched entry's page holds the named page, at the given page size
+  function automatic logic holds(input logic [TAG_VPN_W-1:0] vpn, input page_size_e size);
+    logic [TAG_VPN_W-1:0] keep;
+    case (size)
+      PAGE_4K: keep = '1;
+      PAGE_2M: keep = {TAG_VPN_W{1'b1}} << 9;
+      PAGE_1G: keep = {TAG_VPN_W{1'b1}} << 18;
+      default: keep = {TAG_VPN_W{1'b1}} << 27;
+    endcase
+    return ((vpn ^ watch_vpn_i) & keep) == '0;
+  endfunction
+
+  // scope of each invalidation, as the specification gives it
+  function automatic logic covered(input inval_t inval);
+    logic stage1;
+    logic same_vmid;
+    stage1 = watch_kind_i == KIND_S1 || watch_kind_i == KIND_NESTED;
+    same_vmid = watch_vmid_i == inval.vmid;
+    case (inval.scope)
+      INV_VA:
+      return stage1 && same_vmid && holds(
+          inval.vpn, (watch_kind_i == KIND_NESTED) ? watch_s1_size_i : watch_size_i
+      ) && (!inval.asid_valid || (!watch_global_i && watch_asid_i == inval.asid));
+      INV_GPA:
+      return same_vmid && (watch_kind_i == KIND_NESTED || (watch_kind_i == KIND_S2 && holds(
+          inval.vpn, watch_size_i
+      )));
+      INV_ASID: return stage1 && same_vmid && !watch_global_i && watch_asid_i == inval.asid;
+      INV_VMID: return same_vmid;
+      INV_ALL: return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // from the cycle a covering invalidation passes until a later fill of the watched entry arrives,
+  // no response may carry the watched entry
+  logic gone;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      gone <= 1'b0;
+    end else if (inval_out.valid && covered(inval_out.data)) begin
+      gone <= 1'b1;
+    end else if (fill_valid_i && watched(fill_i.entry)) begin
+      gone <= 1'b0;
+    end
+  end
+
+  a_covered_gone :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || !gone || !rsp_out.valid ||
+      rsp_out.data.kind != CRSP_XLATE || rsp_out.data.status inside {XS_FAULT, XS_TERMINATE} ||
+      !watched(
+      rsp_out.data.entry
+  ));
+
+  // an invalidation passes alone, so every request behind it entered after it
+  a_inval_alone :
+  assert property (@(posedge clk_i) !initialized || !inval_out.valid ||
+      (u_dut.probe_valid_q == '0 && u_dut.rsp_empty));
+
+  // a request's credit returns as it leaves the stage, answered or handed to the walker, so no
+  // credit is held over a walk
+  logic [2:0] credits_held;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      credits_held <= '0;
+    end else begin
+      credits_held <= credits_held +
+          3'(op_valid_i && op_in.ready && op_i.kind == POP_REQ && !op_i.req.pin) -
+          3'(credit_out.valid);
+    end
+  end
+
+  a_credit_owed :
+  assert property (@(posedge clk_i) !initialized || !credit_out.valid || credits_held != '0);
+
+  a_credit_held :
+  assert property (@(posedge clk_i) !initialized || credits_held <= 3'd3);
+
+  a_walk_credit :
+  assert property (@(posedge clk_i) !initialized || !walk_out.valid || walk_out.data.req.pin ||
+      credit_out.valid);
+
+  // a fill never takes a pinned way or a pinned superpage entry
+  a_pin_kept :
+  assert property (@(posedge clk_i) !initialized || !u_dut.u_sets.fill_i ||
+      !u_dut.u_sets.fill_base_pinned[u_dut.u_sets.fill_way]);
+
+  a_sp_pin_kept :
+  assert property (@(posedge clk_i) !initialized || !u_dut.u_superpage.fill_i ||
+      !u_dut.u_superpage.grant_valid ||
+      (u_dut.u_superpage.pinned_q & u_dut.u_superpage.grant) == '0);
+
+endmodule
