@@ -145,4 +145,10 @@ module lgn_ctx_cache_chk
       op_valid && op.stale |-> op.kind == POP_REQ)
   else $error("stale invalidation leaves the context stage");
 
+  // the main-TLB proof assumes this: only the main TLB answers a PIN with its limit
+  a_no_pin_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op.kind == POP_REQ && op.resolved |-> op.status != XS_PIN_LIMIT)
+  else $error("context stage resolves a request with the PIN limit");
+
 endmodule
