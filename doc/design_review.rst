@@ -46,7 +46,8 @@ in the plan, and each row names the test or run that covers it.
      - Nested entries record their stage-1 page size and invalidations
        match on it. Stage-2 invalidations scan, and stage-1 address
        invalidations scan while split entries may exist.
-     - ``top_inval`` ReviewCase3SplitSuperpage, ``main_tlb_unit``
+     - ``top_inval`` ReviewCase3SplitSuperpage, ``main_tlb_unit``,
+       ``make formal`` ``main_tlb`` gone (``a_covered_gone``, bounded)
    * - DR4
      - A request reads the old context just before a context
        invalidation, or waits in the walker queue with it. It later
@@ -57,7 +58,10 @@ in the plan, and each row names the test or run that covers it.
        request that entered the context stage before it. Context
        invalidation acts at the context stage, and SYNC waits until no
        stale request remains.
-     - ``top_inval`` ReviewCase4ContextChangeInFlight, ``top_race``
+     - ``top_inval`` ReviewCase4ContextChangeInFlight, ``top_race``,
+       ``make formal`` ``ptw`` slots (``a_stale_slot``, ``a_stale_held``,
+       ``a_stale_answer``), ``ptw_queue`` (``a_head_stale``,
+       ``a_stale_held``), ``ctx_cache`` (``a_no_stale_fill``)
    * - DR5
      - A directory walk completes but an unrelated invalidation drops
        its context-cache fill. Parked requests replay only on a written
@@ -75,7 +79,9 @@ in the plan, and each row names the test or run that covers it.
      - While a SYNC waits, the command queue executes the RESUME
        commands among the next eight. The head still moves in ring
        order.
-     - ``top_inval`` ReviewCase6ResumeBehindSync, ``cmdq_unit``
+     - ``top_inval`` ReviewCase6ResumeBehindSync, ``cmdq_unit``,
+       ``make formal`` ``cmdq`` resume (``a_ahead_served``: a waiting SYNC
+       never holds back a RESUME of the look-ahead)
    * - DR7
      - Quiesce arrives after an invalidation has run with its SYNC
        still in the ring. The drain ends, the block is quiesced with
@@ -104,7 +110,9 @@ in the plan, and each row names the test or run that covers it.
      - Credits return when a request leaves the main-TLB stage. The
        walker request queue holds every request that can be past that
        stage (4 x 16 + 1).
-     - ``top_latency`` HitUnderWalks, ``xreq_arb_unit``
+     - ``top_latency`` HitUnderWalks, ``xreq_arb_unit``,
+       ``make formal`` ``main_tlb`` stage (``a_credit_owed``,
+       ``a_credit_held``, ``a_walk_credit``), ``xreq_arb``
    * - DR10
      - Fills win the SRAM over lookups and second probes queue behind
        other ports, so a main-TLB hit takes 10 to 14 cycles under
@@ -144,9 +152,17 @@ in the plan, and each row names the test or run that covers it.
        invalidation. Its directory walk then fills nothing, its replay
        is still stale and misses again, and this repeats for ever.
      - hang
-     - A replay into the context stage clears the stale flag, because
-       the request holds no context or translation yet.
-     - ``ctx_cache_unit`` (replayed request no longer stale), ``make model-variants``
+     - The waiters of a directory walk are replayed with the context it
+       read and answered, stale if an invalidation passed, so they fill
+       nothing and do not miss again. A parked request of another
+       process ID is replayed as a new lookup. The next walk waits for
+       the replays, and a replay enters the context stage before the
+       next command, which bounds a context miss at 3 x (M + 1)
+       directory reads.
+     - ``ctx_cache_unit``, ``top_dir_progress``, ``make model-variants``
+       (REPLAY_LOOKS_UP, COMMANDS_FIRST), ``make formal`` ``ctx_cache``
+       (``a_ready_after_walk``, ``a_replay_wait``, ``a_start_wait``,
+       ``a_miss_walks``)
    * - DR15
      - The TBU merges misses by page alone. A write waits on a read's
        pending entry, or on a prefetch, and the shared answer is a
@@ -157,7 +173,9 @@ in the plan, and each row names the test or run that covers it.
        dropped prefetch, a fault or does not allow its access. The
        walker merges only requests with equal kind, VMID, ASID, 4 KiB
        page and access type.
-     - ``top_inval`` ReviewCase15MissMergeFallback, ``tbu_unit``, ``make model-variants``
+     - ``top_inval`` ReviewCase15MissMergeFallback, ``tbu_unit``, ``make model-variants``,
+       ``make formal`` ``ptw`` slots (``a_merge_key``, ``a_answer_once``,
+       ``a_one_place``)
    * - DR16
      - A SYNC waits on a bound write that depends on a stalled read,
        and the RESUME for the read is more than eight commands behind
@@ -165,7 +183,8 @@ in the plan, and each row names the test or run that covers it.
      - hang
      - The RESUME register acts at once, whatever the state of the
        command ring.
-     - ``top_inval`` ReviewCase16ResumeRegister, ``cmdq_unit``, ``make model-variants``
+     - ``top_inval`` ReviewCase16ResumeRegister, ``cmdq_unit``, ``make model-variants``,
+       ``make formal`` ``cmdq`` resume (``a_resume_order``, ``a_resume_pressed``)
    * - DR17
      - While quiesced the SoC stops the clock. QACTIVE comes from a
        flop, so a new upstream address or a CQ_TAIL write never raises
