@@ -1856,7 +1856,8 @@ split into.
      - Every entry.
      - Every entry.
 
-Every invalidation also clears both same-page filters of every port.
+Every invalidation also clears each same-page filter whose translation
+it covers, matched as the micro-TLB entries are.
 Pinned entries are removed by any invalidation that covers them. When a
 context's tables or ASID change, INVAL_CTX alone is not enough, because
 the main TLB keeps the old translations. Software then also invalidates
@@ -1921,8 +1922,8 @@ cycle it passes the main-TLB stage:
 3. Matching walk-cache entries are cleared.
 4. An invalidation marker enters the response stream of every port,
    behind every response that left the pipeline before it. Each port
-   clears its matching micro-TLB entries and its same-page filters in
-   the cycle the marker arrives.
+   clears its matching micro-TLB entries and same-page filters in the
+   cycle the marker arrives.
 
 INVAL_CTX goes on through the pipeline behind the requests ahead of it
 and sends its marker in the same way.
