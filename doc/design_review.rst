@@ -36,7 +36,10 @@ in the plan, and each row names the test or run that covers it.
      - data corruption
      - A held, unbound translation is discarded when the epoch moves
        on, and stale responses never fill the micro-TLB or a filter.
-     - ``top_inval`` ReviewCase2HeldTranslation, ``tbu_unit``, ``tbu_ind``
+     - ``top_inval`` ReviewCase2HeldTranslation, ``tbu_unit``, ``tbu_ind``,
+       ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``),
+       ``tbu_fill`` (``a_stale_no_fill``), ``tbu_utlb``
+       (``a_covered_no_hit``)
    * - DR3
      - A 2 MiB stage-1 page over 4 KiB stage-2 pages is split into 4 KiB
        nested entries in many sets. An invalidation of one stage-1
@@ -146,7 +149,8 @@ in the plan, and each row names the test or run that covers it.
      - A flip marker discards every translation held by an unbound
        transaction, which is then looked up again. The epoch serves
        only the outstanding counts.
-     - ``top_inval`` ReviewCase13HeldThroughTwoSyncs, ``tbu_ind``, ``make model-variants``
+     - ``top_inval`` ReviewCase13HeldThroughTwoSyncs, ``tbu_ind``, ``make model-variants``,
+       ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``)
    * - DR14
      - A request parked on a context miss is marked stale by an
        invalidation. Its directory walk then fills nothing, its replay
