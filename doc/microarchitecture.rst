@@ -105,11 +105,16 @@ Translation buffer unit
 
 The TBU compares every AR and AW against its micro-TLB in the
 handshake cycle and loads the downstream address register on a hit.
-The compare, the physical address of the hit and the load of the
-downstream register are the only logic between the upstream address
-and a flop. Everything else that follows the lookup takes a registered
-copy of it one cycle later: the miss-buffer match and allocation, the
-table state of a transaction that was not loaded downstream, the
+The compare and the hit are the only logic between the upstream
+address and a flop. The register takes the untranslated address, and
+the physical page of the hit is read from the micro-TLB by the
+registered entry index one cycle later, driven straight to the
+downstream port in that cycle and kept in the register after it. A
+fill of the handshake cycle that writes over the hit entry leaves the
+old translation in a copy of its own for that read. Everything else
+that follows the lookup takes the registered copy as well: the
+translation held in the table, the miss-buffer match and allocation,
+the table state of a transaction that was not loaded downstream, the
 filter loads, the prefetch trigger, the epoch count of a transaction
 loaded at its handshake and the event counts. Until then the table
 entry is new, which no other logic reads but the same-ID check that

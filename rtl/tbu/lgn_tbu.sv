@@ -85,8 +85,7 @@ module lgn_tbu
   lookup_t query[LOOKUP_PORTS];
   tag_t query_tag[LOOKUP_PORTS];
   logic [LOOKUP_PORTS-1:0] hit;
-  held_t hit_held[LOOKUP_PORTS];
-  logic [PPN_W-1:0] hit_page[2];
+  held_t table_held;
   logic [LOOKUP_PORTS-1:0] match;
   logic [MB_IDX_W-1:0] match_slot[LOOKUP_PORTS];
   logic [LOOKUP_PORTS-1:0] alloc_active;
@@ -113,6 +112,8 @@ module lgn_tbu
   logic [1:0] late_fire;
   logic [1:0] late_hit;
   lookup_t late_query[2];
+  held_t late_held[2];
+  logic [PPN_W-1:0] late_page[2];
 
   always_comb begin
     query[LP_AR] =
@@ -201,12 +202,13 @@ module lgn_tbu
       .rst_ni,
       .query_i            (query),
       .hit_o              (hit),
-      .hit_held_o         (hit_held),
-      .hit_page_o         (hit_page),
+      .table_held_o       (table_held),
       .channel_fire_i     (new_fire),
       .late_fire_o        (late_fire),
       .late_hit_o         (late_hit),
       .late_query_o       (late_query),
+      .late_held_o        (late_held),
+      .late_page_o        (late_page),
       .fill_valid_i       (answer_fill),
       .fill_i             (fill),
       .fill_filter_i      (fill_filter),
@@ -323,9 +325,8 @@ module lgn_tbu
       .new_fire_i         (new_fire),
       .new_ax_i           (new_ax),
       .new_hit_i          (hit[1:0]),
-      .new_held_i         (hit_held[0:1]),
-      .new_page_i         (hit_page),
       .late_hit_i         (late_hit),
+      .late_held_i        (late_held),
       .late_match_i       (match[1:0]),
       .late_match_slot_i  (match_slot[0:1]),
       .late_gnt_i         (alloc_gnt[1:0]),
@@ -333,7 +334,7 @@ module lgn_tbu
       .lookup_valid_o     (table_lookup),
       .lookup_query_o     (table_query),
       .lookup_hit_i       (hit[LP_TBL]),
-      .lookup_held_i      (hit_held[LP_TBL]),
+      .lookup_held_i      (table_held),
       .lookup_match_i     (match[LP_TBL]),
       .lookup_match_slot_i(match_slot[LP_TBL]),
       .lookup_gnt_i       (alloc_gnt[LP_TBL]),
@@ -384,6 +385,7 @@ module lgn_tbu
       .fast_i        (dn_fast),
       .table_ax_i    (dn_table_ax),
       .fast_ax_i     (dn_fast_ax),
+      .fast_page_i   (late_page),
       .aw_fire_i     (new_fire[1]),
       .aw_index_i    (new_index[1]),
       .w_data_i      (up.w_data),

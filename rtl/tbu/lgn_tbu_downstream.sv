@@ -2,11 +2,11 @@ module lgn_tbu_downstream
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
 #(
-    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter  int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
     // derived: transaction table entries, their index, a count of them
-    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
-    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
-    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1)
+    localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
+    localparam int unsigned TBL_COUNT_W    = $clog2(TBL_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -14,11 +14,13 @@ module lgn_tbu_downstream
     lgn_axi_if.master dn,
 
     // address registers, AR (0) and AW (1)
-    output logic   [1:0] room_o,
-    input  logic   [1:0] load_i,
-    input  logic   [1:0] fast_i,
-    input  dn_ax_t       table_ax_i[2],
-    input  dn_ax_t       fast_ax_i [2],
+    output logic   [      1:0] room_o,
+    input  logic   [      1:0] load_i,
+    input  logic   [      1:0] fast_i,
+    input  dn_ax_t             table_ax_i [2],
+    input  dn_ax_t             fast_ax_i  [2],
+    // page of a fast load, one cycle after it
+    input  logic   [PPN_W-1:0] fast_page_i[2],
 
     // upstream write data in AW order
     input  logic                 aw_fire_i,
@@ -46,6 +48,7 @@ module lgn_tbu_downstream
   dn_ax_t table_ax_q[2];
   dn_ax_t fast_ax_q[2];
   logic [1:0] fast_q;
+  logic [1:0] fast_new_q;
   dn_ax_t ax_out[2];
   logic [1:0] ready;
 
@@ -55,30 +58,41 @@ module lgn_tbu_downstream
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_q <= '0;
+      fast_new_q <= '0;
     end else begin
       for (int ch = 0; ch < 2; ch++) begin
         if (room_o[ch]) begin
           valid_q[ch] <= load_i[ch];
         end
+        fast_new_q[ch] <= room_o[ch] && fast_i[ch];
       end
     end
   end
 
   // Both sources are taken whenever there is room and the late choice between them is
-  // registered on its own, so that the hit at the upstream handshake only reaches one flop.
+  // registered on its own, so that the hit at the upstream handshake only reaches one flop. The
+  // page of a fast load is sent straight from the micro-TLB in the first cycle and kept after it.
   always_ff @(posedge clk_i) begin
     for (int ch = 0; ch < 2; ch++) begin
       if (room_o[ch]) begin
         table_ax_q[ch] <= table_ax_i[ch];
         fast_ax_q[ch]  <= fast_ax_i[ch];
         fast_q[ch]     <= fast_i[ch];
+      end else if (fast_new_q[ch]) begin
+        fast_ax_q[ch].addr[PA_W-1:PAGE_W] <= fast_page_i[ch];
       end
     end
   end
 
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      ax_out[ch] = fast_q[ch] ? fast_ax_q[ch] : table_ax_q[ch];
+      ax_out[ch] = table_ax_q[ch];
+      if (fast_q[ch]) begin
+        ax_out[ch] = fast_ax_q[ch];
+        if (fast_new_q[ch]) begin
+          ax_out[ch].addr[PA_W-1:PAGE_W] = fast_page_i[ch];
+        end
+      end
     end
   end
 

@@ -1,6 +1,6 @@
 // Rules of the registered lookup: AR and AW are compared at their handshake, and the miss buffer,
-// the table state of a miss, the filters, the prefetch trigger and the events take the registered
-// copy one cycle later.
+// the table state and translation, the downstream page of a hit, the filters, the prefetch trigger
+// and the events take the registered copy one cycle later.
 module lgn_tbu_late_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;

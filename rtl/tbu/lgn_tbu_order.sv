@@ -18,11 +18,10 @@ module lgn_tbu_order
     input  logic  [          1:0] new_fire_i,
     input  ax_t                   new_ax_i        [2],
     input  logic  [          1:0] new_hit_i,
-    input  held_t                 new_held_i      [2],
-    input  logic  [    PPN_W-1:0] new_page_i      [2],
 
     // the registered lookup of the handshakes one cycle earlier, and their miss-buffer entries
     input  logic  [          1:0] late_hit_i,
+    input  held_t                 late_held_i      [2],
     input  logic  [          1:0] late_match_i,
     input  logic  [ MB_IDX_W-1:0] late_match_slot_i[2],
     input  logic  [          1:0] late_gnt_i,
@@ -111,13 +110,11 @@ module lgn_tbu_order
   assign rsp_slot = SLOT_W'(rsp_slot_i);
   assign unused_rsp_slot = ^rsp_slot_i;
   held_t [TBL_DEPTH-1:0] held_q;
-  held_t [TBL_DEPTH-1:0] held_view;
   logic [1:0] staged_q;
   logic [1:0] late_q;
   logic [1:0] late_fast_q;
   logic late_epoch_q;
   logic [TBL_IDX_W-1:0] staged_index_q[2];
-  held_t staged_held_q[2];
   ax_t staged_ax_q[2];
   ax_t [TBL_DEPTH-1:0] ax_q;
   ax_t [TBL_DEPTH-1:0] ax_view;
@@ -201,7 +198,7 @@ module lgn_tbu_order
   always_comb begin
     for (int i = 0; i < TBL_DEPTH; i++) begin
       access_t access;
-      access = access_of(write_q[i], ax_view[i].attr.prot[2], ax_view[i].attr.prot[0]);
+      access = access_of(write_q[i], ax_q[i].attr.prot[2], ax_q[i].attr.prot[0]);
       answer_wait[i] = answer && valid_q[i] && (state_q[i] == OS_WAIT) && (slot_q[i] == rsp_slot);
       answer_owner[i] = owner_q[i];
       answer_use[i] = answer_wait[i] && (rsp_status_i == TBU_OK) &&
@@ -257,11 +254,23 @@ module lgn_tbu_order
 
   // Completions free only issued entries, which never hold back a new transaction, so its
   // eligibility ignores them and stays off the downstream response IDs.
+  // A staged entry is compared by its staged copy, chosen after the compare, so that the staged
+  // index does not reach the compares of every entry.
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
+      logic [1:0] staged_same;
+      for (int k = 0; k < 2; k++) begin
+        staged_same[k] = (staged_ax_q[k].attr.id == new_ax_i[ch].attr.id);
+      end
       for (int i = 0; i < TBL_DEPTH; i++) begin
-        same_id[ch][i] = valid_q[i] && (write_q[i] == ch[0]) &&
-            (ax_view[i].attr.id == new_ax_i[ch].attr.id);
+        logic id_same;
+        id_same = (ax_q[i].attr.id == new_ax_i[ch].attr.id);
+        for (int k = 0; k < 2; k++) begin
+          if (staged_q[k] && (staged_index_q[k] == TBL_IDX_W'(i))) begin
+            id_same = staged_same[k];
+          end
+        end
+        same_id[ch][i] = valid_q[i] && (write_q[i] == ch[0]) && id_same;
       end
       new_dep_id[ch] = same_id[ch] & ~free_now;
     end
@@ -270,7 +279,8 @@ module lgn_tbu_order
     new_eligible[1] = !(|(same_id[1] & ~issued & ~err_free)) && !(|(valid_q & write_q & ~passed));
   end
 
-  // the ready entry is read by its one-hot grant and the owner by its own flag
+  // the ready entry is read by its one-hot grant and the owner by its own flag, and neither is
+  // a new entry, whose slot may still hold the address before it
   ax_t   ready_ax  [2];
   held_t ready_held[2];
   ax_t   owner_ax;
@@ -280,15 +290,15 @@ module lgn_tbu_order
       ready_held[ch] = '0;
       for (int i = 0; i < TBL_DEPTH; i++) begin
         if (ready_chosen[ch][i]) begin
-          ready_ax[ch]   = ready_ax[ch] | ax_view[i];
-          ready_held[ch] = ready_held[ch] | held_view[i];
+          ready_ax[ch]   = ready_ax[ch] | ax_q[i];
+          ready_held[ch] = ready_held[ch] | held_q[i];
         end
       end
     end
     owner_ax = '0;
     for (int i = 0; i < TBL_DEPTH; i++) begin
       if (answer_wait[i] && owner_q[i]) begin
-        owner_ax = owner_ax | ax_view[i];
+        owner_ax = owner_ax | ax_q[i];
       end
     end
   end
@@ -311,7 +321,8 @@ module lgn_tbu_order
       fast_load[ch] = dn_room_i[ch] && !candidate_any[ch] && new_fire_i[ch] && new_hit_i[ch] &&
           new_eligible[ch];
       dn_fast_ax_o[ch].attr = new_ax_i[ch].attr;
-      dn_fast_ax_o[ch].addr = {new_page_i[ch], new_ax_i[ch].addr[PAGE_W-1:0]};
+      // the page follows one cycle later, from the registered lookup
+      dn_fast_ax_o[ch].addr = {PPN_W'(0), new_ax_i[ch].addr[PAGE_W-1:0]};
       if (ready_any[ch]) begin
         dn_table_ax_o[ch].attr = ready_ax[ch].attr;
         dn_table_ax_o[ch].addr = compose_pa(ready_held[ch], ready_ax[ch].addr[PA_W-1:0]);
@@ -332,12 +343,19 @@ module lgn_tbu_order
   logic [TBL_IDX_W-1:0] rd_err_index;
   logic [TBL_IDX_W-1:0] wr_err_index;
 
+  // A staged entry is never done, because its downstream address is presented one cycle after
+  // its handshake at the earliest and the response follows that. Its slot still holds an older ID.
   always_comb begin
     for (int i = 0; i < TBL_DEPTH; i++) begin
-      r_done[i] = dn_r_last_i && issued[i] && !write_q[i] && (ax_view[i].attr.id == dn_r_id_i) &&
-          (dep_id_q[i] == '0);
-      b_done[i] = dn_b_i && issued[i] && write_q[i] && (ax_view[i].attr.id == dn_b_id_i) &&
-          (dep_id_q[i] == '0);
+      logic staged;
+      staged = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        staged = staged || (staged_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i)));
+      end
+      r_done[i] = dn_r_last_i && issued[i] && !write_q[i] && (ax_q[i].attr.id == dn_r_id_i) &&
+          (dep_id_q[i] == '0) && !staged;
+      b_done[i] = dn_b_i && issued[i] && write_q[i] && (ax_q[i].attr.id == dn_b_id_i) &&
+          (dep_id_q[i] == '0) && !staged;
       rd_err[i] = term[i] && !write_q[i] && (dep_id_q[i] == '0);
       wr_err[i] = term[i] && write_q[i] && dropped_q[i] && (dep_id_q[i] == '0);
     end
@@ -407,7 +425,7 @@ module lgn_tbu_order
     lookup_write = 1'b0;
     for (int i = 0; i < TBL_DEPTH; i++) begin
       if (lookup_next[i]) begin
-        lookup_ax = lookup_ax | ax_view[i];
+        lookup_ax = lookup_ax | ax_q[i];
         lookup_write = lookup_write | write_q[i];
       end
     end
@@ -611,7 +629,7 @@ module lgn_tbu_order
   always_ff @(posedge clk_i) begin
     for (int ch = 0; ch < 2; ch++) begin
       if (staged_q[ch]) begin
-        held_q[staged_index_q[ch]] <= staged_held_q[ch];
+        held_q[staged_index_q[ch]] <= late_held_i[ch];
       end
     end
     for (int i = 0; i < TBL_DEPTH; i++) begin
@@ -631,10 +649,11 @@ module lgn_tbu_order
     end
   end
 
-  // A new entry reaches its slot one cycle late, because its translation comes from the
-  // micro-TLB compare of the handshake and its address would load the upstream inputs 32 times
-  // over. Until then the staged copy is read in its place, and a lookup or an answer of that
-  // cycle overrides the staged translation.
+  // A new entry reaches its slot one cycle late, because the micro-TLB gives its translation one
+  // cycle after the handshake and its address would load the upstream inputs 32 times over.
+  // Until then the staged copy of the address is read in its place where a new entry can be read.
+  // The translation is written from the registered lookup and is not read before the entry leaves
+  // OS_NEW.
   // late_q: the entry waits in OS_NEW for its registered lookup
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -652,19 +671,16 @@ module lgn_tbu_order
     late_epoch_q <= current_epoch_q;
     for (int ch = 0; ch < 2; ch++) begin
       staged_index_q[ch] <= new_index_o[ch];
-      staged_held_q[ch]  <= new_held_i[ch];
       staged_ax_q[ch]    <= new_ax_i[ch];
     end
   end
 
   always_comb begin
     for (int i = 0; i < TBL_DEPTH; i++) begin
-      held_view[i] = held_q[i];
-      ax_view[i]   = ax_q[i];
+      ax_view[i] = ax_q[i];
       for (int ch = 0; ch < 2; ch++) begin
         if (staged_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i))) begin
-          held_view[i] = staged_held_q[ch];
-          ax_view[i]   = staged_ax_q[ch];
+          ax_view[i] = staged_ax_q[ch];
         end
       end
     end

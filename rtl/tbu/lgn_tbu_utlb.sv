@@ -10,18 +10,19 @@ module lgn_tbu_utlb
     input logic rst_ni,
 
     // lookups: AR and AW at their handshake, and the table port
-    input  lookup_t                    query_i   [LOOKUP_PORTS],
+    input  lookup_t                    query_i     [LOOKUP_PORTS],
     output logic    [LOOKUP_PORTS-1:0] hit_o,
-    output held_t                      hit_held_o[LOOKUP_PORTS],
-    output logic    [       PPN_W-1:0] hit_page_o[           2],
+    output held_t                      table_held_o,
 
     // handshake of AR (0) and AW (1) that used its lookup
     input logic [1:0] channel_fire_i,
 
     // the lookup of each handshake, registered: read one cycle after the handshake
-    output logic    [1:0] late_fire_o,
-    output logic    [1:0] late_hit_o,
-    output lookup_t       late_query_o[2],
+    output logic    [      1:0] late_fire_o,
+    output logic    [      1:0] late_hit_o,
+    output lookup_t             late_query_o[2],
+    output held_t               late_held_o [2],
+    output logic    [PPN_W-1:0] late_page_o [2],
 
     // fill from an answer, and the filter of the channel that asked
     input logic              fill_valid_i,
@@ -48,8 +49,9 @@ module lgn_tbu_utlb
 
   // sizes the logic supports
   if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_entries_check
-    $error("lgn_tbu_utlb: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES,
-           lgn_pkg::UTLB_ENTRIES);
+    $error(
+        "lgn_tbu_utlb: UTLB_ENTRIES %0d is outside 2 to %0d", UTLB_ENTRIES, lgn_pkg::UTLB_ENTRIES
+    );
   end
   if ((CTX_SLOTS < 2) || (CTX_SLOTS > UTLB_ENTRIES)) begin : g_slots_check
     $error("lgn_tbu_utlb: CTX_SLOTS %0d is outside 2 to UTLB_ENTRIES", CTX_SLOTS);
@@ -120,8 +122,7 @@ module lgn_tbu_utlb
         if (bypass_q[e]) begin
           same_page = (query_i[port].tag.vpn[VPN_W-1:PA_W-PAGE_W] == '0);
         end else begin
-          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(low_q[e]))) ==
-                       entry_q[e].vpn);
+          same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(low_q[e]))) == entry_q[e].vpn);
         end
         port_match[port][e] = valid_q[e] && same_page && (|(slot_q[e] & ctx_hit[port])) &&
             access_allowed(
@@ -149,36 +150,28 @@ module lgn_tbu_utlb
     end
   end
 
-  // Page-number parts of a translation. A bypass translation keeps no bit of its page number, so
-  // the address passes unchanged.
-  typedef struct packed {
-    logic [PPN_W-1:0] keep;
-    logic [PPN_W-1:0] ppn_kept;
-  } page_parts_t;
-
-  function automatic page_parts_t parts_of(input logic bypass, input logic [26:0] low,
-                                           input logic [PPN_W-1:0] ppn);
-    page_parts_t parts;
-    parts.keep = bypass ? '0 : ~PPN_W'(low);
-    parts.ppn_kept = ppn & parts.keep;
-    return parts;
+  function automatic held_t held_of(input xlate_kind_e kind, input page_size_e size,
+                                    input logic [PPN_W-1:0] ppn);
+    held_t held;
+    held.kind = kind;
+    held.size = size;
+    held.ppn  = ppn;
+    return held;
   endfunction
 
-  line_t port_entry[LOOKUP_PORTS];
+  // translation of the table port
   logic [IDX_W-1:0] port_index[2];
-  page_parts_t hit_parts[2];
-  page_parts_t filter_parts[2];
   always_comb begin
-    for (int port = 0; port < LOOKUP_PORTS; port++) begin
-      port_entry[port] = '0;
-      for (int e = 0; e < UTLB_ENTRIES; e++) begin
-        if (port_match[port][e]) begin
-          port_entry[port] = port_entry[port] | entry_q[e];
-        end
+    line_t table_entry;
+    table_entry = '0;
+    for (int e = 0; e < UTLB_ENTRIES; e++) begin
+      if (port_match[LP_TBL][e]) begin
+        table_entry = table_entry | entry_q[e];
       end
     end
+    table_held_o = held_of(table_entry.xlate.kind, table_entry.xlate.size, table_entry.xlate.ppn);
 
-    // the entry that AR and AW hit, read again from the array for the filter load
+    // the entry that AR and AW hit, read from the array one cycle on
     for (int ch = 0; ch < 2; ch++) begin
       port_index[ch] = '0;
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
@@ -187,51 +180,15 @@ module lgn_tbu_utlb
         end
       end
     end
-
-    // the filter goes ahead of every entry and is chosen last
-    for (int ch = 0; ch < 2; ch++) begin
-      page_parts_t entry_parts;
-      entry_parts = '0;
-      for (int e = 0; e < UTLB_ENTRIES; e++) begin
-        if (port_match[ch][e]) begin
-          entry_parts = entry_parts |
-              parts_of(bypass_q[e], low_of(low_q[e]), entry_q[e].xlate.ppn);
-        end
-      end
-      hit_parts[ch] = filter_match[ch] ? filter_parts[ch] : entry_parts;
-    end
   end
 
   always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      filter_parts[ch] = parts_of(filter_q[ch].xlate.kind == KIND_BYPASS,
-                                  low_mask(filter_q[ch].xlate.size), filter_q[ch].xlate.ppn);
-    end
-  end
-
-  // physical page of a hit on AR and AW, as compose_pa gives it
-  always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      logic [PPN_W-1:0] page;
-      page = query_i[ch].tag.vpn[PPN_W-1:0];
-      hit_page_o[ch] = hit_parts[ch].ppn_kept | (page & ~hit_parts[ch].keep);
-    end
-  end
-
-  always_comb begin
+    hit_o = '0;
     for (int port = 0; port < LOOKUP_PORTS; port++) begin
       hit_o[port] = |port_match[port];
-      hit_held_o[port].kind = port_entry[port].xlate.kind;
-      hit_held_o[port].size = port_entry[port].xlate.size;
-      hit_held_o[port].ppn = port_entry[port].xlate.ppn;
     end
     for (int ch = 0; ch < 2; ch++) begin
-      if (filter_match[ch]) begin
-        hit_o[ch] = 1'b1;
-        hit_held_o[ch].kind = filter_q[ch].xlate.kind;
-        hit_held_o[ch].size = filter_q[ch].xlate.size;
-        hit_held_o[ch].ppn = filter_q[ch].xlate.ppn;
-      end
+      hit_o[ch] = hit_o[ch] || filter_match[ch];
     end
   end
 
@@ -245,6 +202,9 @@ module lgn_tbu_utlb
   logic [IDX_W-1:0] late_index_q[2];
   logic late_fill_q;
   logic [IDX_W-1:0] late_victim_q;
+  logic [1:0] late_filter_q;
+  held_t late_filter_held_q[2];
+  held_t evicted_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -268,8 +228,45 @@ module lgn_tbu_utlb
     for (int ch = 0; ch < 2; ch++) begin
       late_query_q[ch] <= query_i[ch];
       late_index_q[ch] <= port_index[ch];
+      late_filter_q[ch] <= filter_match[ch];
+      late_filter_held_q[ch] <= held_of(
+          filter_q[ch].xlate.kind, filter_q[ch].xlate.size, filter_q[ch].xlate.ppn
+      );
     end
     late_victim_q <= victim;
+  end
+
+  // The translation of AR and AW is read one cycle after the handshake, so that the upstream
+  // address only reaches the compare. A fill of the handshake cycle may have written over the
+  // entry, whose old translation is kept for that cycle.
+  always_ff @(posedge clk_i) begin
+    if (fill_valid_i) begin
+      evicted_q <= held_of(entry_q[victim].xlate.kind, entry_q[victim].xlate.size,
+                           entry_q[victim].xlate.ppn);
+    end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      logic [PPN_W-1:0] keep;
+      logic [PPN_W-1:0] page;
+      if (late_filter_q[ch]) begin
+        late_held_o[ch] = late_filter_held_q[ch];
+      end else if (late_fill_q && (late_victim_q == late_index_q[ch])) begin
+        late_held_o[ch] = evicted_q;
+      end else begin
+        late_held_o[ch] = held_of(
+          entry_q[late_index_q[ch]].xlate.kind,
+          entry_q[late_index_q[ch]].xlate.size,
+          entry_q[late_index_q[ch]].xlate.ppn
+        );
+      end
+      // as compose_pa gives it
+      keep = ~PPN_W'(low_mask(late_held_o[ch].size));
+      page = late_query_q[ch].tag.vpn[PPN_W-1:0];
+      late_page_o[ch] = (late_held_o[ch].kind == KIND_BYPASS) ? page :
+          ((late_held_o[ch].ppn & keep) | (page & ~keep));
+    end
   end
 
   assign late_fire_o  = late_fire_q;
@@ -289,7 +286,7 @@ module lgn_tbu_utlb
   always_comb begin
     ctx_tag_t fill_ctx;
     logic [SLOT_IDX_W:0] free_count;
-    fill_ctx = ctx_of(fill_i.tag.did, fill_i.tag.pid);
+    fill_ctx   = ctx_of(fill_i.tag.did, fill_i.tag.pid);
     free_count = 0;
     for (int s = 0; s < CTX_SLOTS; s++) begin
       slot_used[s] = 1'b0;
@@ -307,7 +304,7 @@ module lgn_tbu_utlb
         first_free[s] = 1'b1;
       end
     end
-    fill_slot = (|fill_ctx_hit) ? fill_ctx_hit : first_free;
+    fill_slot  = (|fill_ctx_hit) ? fill_ctx_hit : first_free;
 
     // the first used slot from the pointer on
     flush_slot = '0;
