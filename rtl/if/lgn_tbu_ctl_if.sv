@@ -15,21 +15,15 @@ interface lgn_tbu_ctl_if ();
   // at the handshake, one cycle after their registered lookup
   logic [1:0]           perf_xlate_count;
   logic [1:0]           perf_utlb_hit_count;
-  // the same events as single pulses in handshake order, a second event of a cycle pulsed later
-  // and dropped past 63 owed; for tracing, not for the counters
-  logic                 perf_xlate;
-  logic                 perf_utlb_hit;
 
   modport tbu(
       input pf_dist, hold,
-      output prev_epoch_empty, stalled, idle, addr_pending, perf_xlate_count, perf_utlb_hit_count,
-      output perf_xlate, perf_utlb_hit
+      output prev_epoch_empty, stalled, idle, addr_pending, perf_xlate_count, perf_utlb_hit_count
   );
 
   modport ctl(
       output pf_dist, hold,
-      input prev_epoch_empty, stalled, idle, addr_pending, perf_xlate_count, perf_utlb_hit_count,
-      input perf_xlate, perf_utlb_hit
+      input prev_epoch_empty, stalled, idle, addr_pending, perf_xlate_count, perf_utlb_hit_count
   );
 
 endinterface

@@ -31,9 +31,6 @@ lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WC_ENTRIES'"
 lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_SLOTS'"
 lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_SLOT_W'"
 lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_QUEUE_DEPTH'"
-// the TBU's single event pulses are for tracing and the unit testbenches; the counters take the counts
-lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_tbu_ctl_if.sv" -match "*'perf_xlate'*"
-lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_tbu_ctl_if.sv" -match "*'perf_utlb_hit'*"
 // the proof checkers take whole records and compare only their tags, keys, states and stale flags
 lint_off -rule UNUSEDSIGNAL -file "rtl/ptw/lgn_ptw_formal_chk.sv" -match "*Bits of*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctx_cache/lgn_ctx_cache_formal_chk.sv" -match "*Bits of*"

@@ -15,8 +15,6 @@ module lgn_tbu
     lgn_tbu_ctl_if.tbu ctl
 );
 
-  localparam int unsigned PERF_OWED_W = 6;
-
   // derived from the sizes: transaction table entries and their index
   localparam int unsigned TBL_DEPTH = DS_OUTSTANDING;
   localparam int unsigned TBL_IDX_W = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1;
@@ -439,52 +437,13 @@ module lgn_tbu
       .busy_o          (err_busy)
   );
 
-  // status, and the event pulses for tracing, a second event of a cycle pulsed later
-  logic [PERF_OWED_W-1:0] xlate_owed_q;
-  logic [PERF_OWED_W-1:0] hit_owed_q;
-  logic [PERF_OWED_W-1:0] xlate_owed_d;
-  logic [PERF_OWED_W-1:0] hit_owed_d;
-  logic perf_xlate_q;
-  logic perf_hit_q;
+  // status
   logic addr_pending_q;
-  logic [1:0] hit_fire;
-
-  // handshakes and hits are counted from the registered lookup
-  logic [1:0] xlate_fire_q;
-  logic [1:0] hit_fire_q;
-  assign hit_fire = late_hit;
-
-  // the owed count saturates, so a long run of paired handshakes can lose pulses
-  function automatic logic [PERF_OWED_W-1:0] owed_next(input logic [PERF_OWED_W-1:0] owed,
-                                                       input logic [1:0] events);
-    logic [PERF_OWED_W+1:0] total;
-    total = {2'b0, owed} + (PERF_OWED_W + 2)'(events[0]) + (PERF_OWED_W + 2)'(events[1]);
-    if (total == '0) begin
-      return '0;
-    end
-    total = total - 1'b1;
-    return (total > (PERF_OWED_W + 2)'({PERF_OWED_W{1'b1}})) ? '1 : PERF_OWED_W'(total);
-  endfunction
-
-  assign xlate_owed_d = owed_next(xlate_owed_q, xlate_fire_q);
-  assign hit_owed_d   = owed_next(hit_owed_q, hit_fire_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      xlate_owed_q <= '0;
-      hit_owed_q <= '0;
-      hit_fire_q <= '0;
-      xlate_fire_q <= '0;
-      perf_xlate_q <= 1'b0;
-      perf_hit_q <= 1'b0;
       addr_pending_q <= 1'b0;
     end else begin
-      perf_xlate_q <= (xlate_owed_q != '0) || (|xlate_fire_q);
-      xlate_fire_q <= late_fire;
-      perf_hit_q <= (hit_owed_q != '0) || (|hit_fire_q);
-      hit_fire_q <= hit_fire;
-      xlate_owed_q <= xlate_owed_d;
-      hit_owed_q <= hit_owed_d;
       addr_pending_q <= ctl.hold && (up.ar_valid || up.aw_valid);
     end
   end
@@ -492,13 +451,10 @@ module lgn_tbu
   // the counters take the events of a cycle as a count, straight from the registered lookup
   assign ctl.perf_xlate_count = 2'(late_fire[0]) + 2'(late_fire[1]);
   assign ctl.perf_utlb_hit_count = 2'(late_hit[0]) + 2'(late_hit[1]);
-  assign ctl.perf_xlate = perf_xlate_q;
-  assign ctl.perf_utlb_hit = perf_hit_q;
   assign ctl.addr_pending = addr_pending_q;
   assign ctl.stalled = mb_stalled;
   assign ctl.prev_epoch_empty = prev_epoch_empty;
   assign ctl.idle = !(order_busy || mb_busy || dn_busy || err_busy || (|prefetch_valid_q) ||
-                      utlb_busy || (xlate_owed_q != '0) || (hit_owed_q != '0) ||
-                      (|xlate_fire_q) || (|hit_fire_q) || perf_xlate_q || perf_hit_q);
+                      utlb_busy);
 
 endmodule

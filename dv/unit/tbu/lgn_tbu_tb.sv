@@ -437,17 +437,13 @@ module lgn_tbu_tb #(
     end
   end
 
-  // count perf pulses and the counters' event counts against accepted transactions
-  int perf_xlate_count = 0;
-  int perf_hit_count = 0;
+  // count the counters' event counts against accepted transactions
   int accepted_count = 0;
   int xlate_events = 0;
   int hit_events = 0;
   int paired_cycles = 0;
   always @(posedge clk) begin
     if (rst_n) begin
-      perf_xlate_count += int'(ctl.perf_xlate);
-      perf_hit_count += int'(ctl.perf_utlb_hit);
       xlate_events += int'(ctl.perf_xlate_count);
       hit_events += int'(ctl.perf_utlb_hit_count);
       paired_cycles += int'(up.ar_valid && up.ar_ready && up.aw_valid && up.aw_ready);
@@ -1154,7 +1150,7 @@ module lgn_tbu_tb #(
     check_latency("main-TLB hit on AW", 1'b1, t, 7);
 
     // micro-TLB and filter hits
-    hits_before  = perf_hit_count;
+    hits_before  = hit_events;
     request_mark = requests_seen.size();
     single(1'b0, DID_S1, 52'h4_0100, t);
     check_latency("filter hit on AR", 1'b0, t, 1);
@@ -1163,8 +1159,8 @@ module lgn_tbu_tb #(
     single(1'b0, DID_S1, 52'h4_0201, t);
     check_latency("micro-TLB hit on AR", 1'b0, t, 1);
     if (requests_seen.size() != request_mark) fail("a hit sent a translation request");
-    if (perf_hit_count != hits_before + 3) begin
-      fail($sformatf("%0d hit pulses for 3 hits", perf_hit_count - hits_before));
+    if (hit_events != hits_before + 3) begin
+      fail($sformatf("%0d hit events for 3 hits", hit_events - hits_before));
     end
 
     // a write may not use a read's translation without dirty
@@ -1496,8 +1492,6 @@ module lgn_tbu_tb #(
     $display("paired run: %0d transactions, AR and AW together in %0d cycles, %0d hit events",
              accepted_count - accepted_before, paired_cycles - paired_before,
              hit_events - hits_before);
-    $display("paired run: %0d single pulses in all for %0d transactions", perf_xlate_count,
-             accepted_count);
     central_fixed = 1'b0;
   endtask
 
@@ -1546,9 +1540,8 @@ module lgn_tbu_tb #(
     directed_asid_inval();
     directed_waiter();
     wait_drain("directed");
-    if (perf_xlate_count != accepted_count) begin
-      fail($sformatf("perf_xlate %0d pulses for %0d transactions", perf_xlate_count, accepted_count
-           ));
+    if (xlate_events != accepted_count) begin
+      fail($sformatf("%0d translation events for %0d transactions", xlate_events, accepted_count));
     end
     directed_paired_run(1500);
     if (xlate_events != accepted_count) begin
