@@ -126,7 +126,8 @@ Clock, reset and interrupt
      - out
      - 1
      - Q-channel activity indication (see `Q-channel`_). This output is
-       the one output that does not come straight from a flop.
+       one of two exceptions to the rule that outputs come straight
+       from a flop (see `Q-channel`_).
 
 Upstream ports
 ~~~~~~~~~~~~~~
@@ -2041,8 +2042,13 @@ upstream ports, ``apb_psel`` and a registered busy flag. The busy flag
 is set when any unit clock enable is on, or when the command queue is
 enabled without error and CQ_HEAD differs from CQ_TAIL. ``qactive_o``
 is combinational from these inputs so that it can wake a block whose
-clock is stopped. It is the one exception to the rule that every
-output comes from a flop.
+clock is stopped. It is one of two exceptions to the rule that every
+output comes from a flop. The other is the physical page (bits 47:12)
+of ARADDR and AWADDR on a downstream port in the first cycle of an
+address that a micro-TLB hit issued. That page is read from the
+micro-TLB by an entry index registered at the upstream handshake, and
+is held in a flop from the next cycle on. Both are timed against the
+output delay of the constraints.
 
 Reset
 -----

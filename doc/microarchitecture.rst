@@ -427,8 +427,10 @@ count has run out.
 Timing
 ~~~~~~
 
-Every top-level output except ``qactive_o`` comes from a flop. An
-upstream address passes only the micro-TLB compare and the load of the
-downstream address register before a flop. No
+Every top-level output except ``qactive_o`` and the physical page of a
+downstream address in the first cycle of a micro-TLB hit comes from a
+flop. That page passes the micro-TLB's read multiplexer after the
+registered entry index. An upstream address passes only the micro-TLB
+compare before a flop. No
 path holds more than one SRAM access, one 4-way tag compare or one
 64-bit add.
