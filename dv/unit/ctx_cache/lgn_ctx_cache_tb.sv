@@ -257,6 +257,8 @@ module lgn_ctx_cache_tb #(
         dw[0][9] = 1'b1;
         dw[0][15:11] = ($urandom_range(0, 1) != 0) ? 5'(PT_SIZE_MAX + 1) :
             5'($urandom_range(22, 31));
+        // an aligned table on every other device, so that the size alone makes the fault
+        if ((device % 2) == 0) dw[3] = 64'h0001_0000;
       end
       4: dw[0][48+$urandom_range(0, 15)] = 1'b1;
       5: dw[1][36+$urandom_range(0, 27)] = 1'b1;
