@@ -71,6 +71,7 @@ module lgn_tbu_epoch_formal
   logic flip;
   logic epoch_q;
   logic stamp;
+  logic late_stamp_q;
 
   assign flip  = rsp_valid_i && (rsp_kind_i == TRSP_FLIP);
   assign stamp = epoch_q ^ flip;
@@ -83,9 +84,13 @@ module lgn_tbu_epoch_formal
     end
   end
 
+  // the translation of a handshake comes from its compare, one cycle later
+  always_ff @(posedge clk_i) begin
+    late_stamp_q <= stamp;
+  end
+
   held_t held_stamped;
-  logic [PPN_W-1:0] page_stamped[2];
-  held_t held_stamped_pair[2];
+  held_t late_held_stamped[2];
   ax_t new_ax[2];
   logic [MB_IDX_W-1:0] match_slot[2];
   logic [MB_IDX_W-1:0] gnt_slot[2];
@@ -96,8 +101,8 @@ module lgn_tbu_epoch_formal
     held_stamped.size = PAGE_4K;
     held_stamped.ppn[0] = stamp;
     for (int ch = 0; ch < 2; ch++) begin
-      held_stamped_pair[ch] = held_stamped;
-      page_stamped[ch] = PPN_W'(stamp);
+      late_held_stamped[ch] = held_stamped;
+      late_held_stamped[ch].ppn[0] = late_stamp_q;
       new_ax[ch] = '0;
       new_ax[ch].attr.id = ID_W'(new_id_i[ch]);
       match_slot[ch] = MB_IDX_W'(late_match_slot_i[ch]);
@@ -139,9 +144,8 @@ module lgn_tbu_epoch_formal
       .new_fire_i         (new_fire),
       .new_ax_i           (new_ax),
       .new_hit_i          (hit_i),
-      .new_held_i         (held_stamped_pair),
-      .new_page_i         (page_stamped),
       .late_hit_i         (late_hit_i),
+      .late_held_i        (late_held_stamped),
       .late_match_i       (late_match_i),
       .late_match_slot_i  (match_slot),
       .late_gnt_i         (late_gnt_i),
@@ -424,10 +428,11 @@ module lgn_tbu_epoch_formal
   assert property (@(posedge clk_i) !initialized || !watching || watch_epoch == epoch_q ||
       !prev_epoch_empty);
 
-  // a translation taken before a flip is never bound after it
+  // A translation taken before a flip is never bound after it. A load at the handshake binds
+  // the compare of its own cycle, and its page reaches the slave one cycle later.
   a_bind_fresh :
   assert property (@(posedge clk_i) !initialized || flip ||
-      ((!dn_load[0] || loaded[0].addr[PAGE_W] == epoch_q) &&
-       (!dn_load[1] || loaded[1].addr[PAGE_W] == epoch_q)));
+      ((!dn_load[0] || dn_fast[0] || loaded[0].addr[PAGE_W] == epoch_q) &&
+       (!dn_load[1] || dn_fast[1] || loaded[1].addr[PAGE_W] == epoch_q)));
 
 endmodule

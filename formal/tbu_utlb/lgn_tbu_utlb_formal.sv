@@ -115,11 +115,12 @@ module lgn_tbu_utlb_formal
   end
 
   logic [LOOKUP_PORTS-1:0] hit;
-  held_t hit_held[LOOKUP_PORTS];
-  logic [PPN_W-1:0] hit_page[2];
+  held_t table_held;
   logic [1:0] late_fire;
   logic [1:0] late_hit;
   lookup_t late_query[2];
+  held_t late_held[2];
+  logic [PPN_W-1:0] late_page[2];
   logic [1:0] new_page;
   logic [1:0] new_page_from_hit;
   lookup_t hit_page_query[2];
@@ -134,12 +135,13 @@ module lgn_tbu_utlb_formal
       .rst_ni             (rst_ni),
       .query_i            (query),
       .hit_o              (hit),
-      .hit_held_o         (hit_held),
-      .hit_page_o         (hit_page),
+      .table_held_o       (table_held),
       .channel_fire_i     (fire_i),
       .late_fire_o        (late_fire),
       .late_hit_o         (late_hit),
       .late_query_o       (late_query),
+      .late_held_o        (late_held),
+      .late_page_o        (late_page),
       .fill_valid_i       (fill_valid_i),
       .fill_i             (fill),
       .fill_filter_i      (fill_filter_i),
@@ -186,15 +188,27 @@ module lgn_tbu_utlb_formal
     end
   end
 
+  // AR and AW read their translation one cycle after the compare, the table port at once
+  logic covered_prev_q;
   logic [LOOKUP_PORTS-1:0] hit_watched;
-  always_comb begin
-    for (int port = 0; port < LOOKUP_PORTS; port++) begin
-      hit_watched[port] = hit[port] && hit_held[port].ppn[0];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      covered_prev_q <= 1'b0;
+    end else begin
+      covered_prev_q <= covered_q;
     end
+  end
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      hit_watched[ch] = covered_prev_q && late_hit[ch] && late_held[ch].ppn[0];
+    end
+    hit_watched[LP_TBL] = covered_q && hit[LP_TBL] && table_held.ppn[0];
   end
 
   // after the marker cycle no port hits the covered translation, in an entry or a filter
   a_covered_no_hit :
-  assert property (@(posedge clk_i) !initialized || !covered_q || hit_watched == '0);
+  assert property (@(posedge clk_i) !initialized || hit_watched == '0);
 
 endmodule
