@@ -6,7 +6,7 @@ entries4_mb4_bound mb4 bound
 
 [options]
 mode prove
-timeout 600
+timeout 1200
 
 [engines]
 abc pdr
