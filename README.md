@@ -97,8 +97,8 @@ limits of the customer's requirements.
 | RTL line and branch coverage | 99.5% of lines, 99.1% of branches; all nine cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 10 unbounded proofs (FIFO, skid buffer, round-robin arbiter at several sizes, request arbiter and router), all decided | every proof decided | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | 603,684 cells, area 99,009 um2, worst setup slack -96.2 ps by the path report (145 failing endpoints, all in the TBU order tables); every other unit's worst path has positive slack | no negative slack | `make synth` |
-| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 133.6 ps at WC and hold 16.5 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (36,620, 39,231 and 37,619 cells) | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | 602,400 cells, area 98,886 um2, worst setup slack -56.2 ps by the path report (4 failing endpoints, all in the TBU's prefetch page); every other unit's worst path has positive slack | no negative slack | `make synth` |
+| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 133.6 ps at WC and hold 16.5 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (36,482, 39,231 and 37,619 cells) | every net routed, no DRC, no negative slack | `make pnr` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
@@ -112,7 +112,7 @@ and feature not yet built, a line and a reason each.
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis misses 2.6 ns at the slow corner by 96.2 ps (`make synth`) | 145 endpoints in the TBU order tables, on paths from a downstream B or R ID (780 ps input delay) through the compare with every table entry and the epoch counter's adder; the TBU was read while its timing rework was still in progress |
+| Full-design synthesis misses 2.6 ns at the slow corner by 56.2 ps (`make synth`) | 4 endpoints in the TBU, bits of the prefetch page, which adds the prefetch distance to the page of the registered micro-TLB query in the same cycle |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 69,865 cells); the main TLB's layout size is 39,231 cells, less than 800 under the limit |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and their hold is not timed, because synthesis does not time hold |
 | The gate-level check (`make gatesim`) is outside CI and was run once | one top-level test on the synthesized netlist took about 35 minutes; it passed, and so did the reset from unknown state |
