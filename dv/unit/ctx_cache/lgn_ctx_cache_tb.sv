@@ -984,6 +984,7 @@ module lgn_ctx_cache_tb #(
     xreq_t r[4];
     int devices[4] = '{0, 3, 4, 5};
     int inval_before;
+    int cycle_before;
     int answered;
     int misses;
     cmd_op_t inv;
@@ -997,6 +998,7 @@ module lgn_ctx_cache_tb #(
     inv.inval.scope = INV_VA;
     for (int i = 0; i < 1500; i++) send_cmd(inv);
     inval_before = n_inval;
+    cycle_before = cycle;
     misses = (CTX_MB_DEPTH < 4) ? CTX_MB_DEPTH : 4;
     for (int k = 0; k < 4; k++) begin
       r[k] = random_request(0);
@@ -1026,7 +1028,14 @@ module lgn_ctx_cache_tb #(
       if (!out_busy[tag_of(r[k])] && !out_last_op[tag_of(r[k])].stale)
         fail($sformatf("miss %0d answered fresh under an invalidation stream", k));
     end
-    if (n_inval - inval_before < 100) fail("invalidations held back by the replays");
+    // a replay takes one turn before each command, so commands keep at least a quarter of the
+    // cycles while the misses are answered
+    if ((n_inval - inval_before) * 4 < cycle - cycle_before)
+      fail($sformatf(
+           "invalidations held back by the replays: %0d in %0d cycles",
+           n_inval - inval_before,
+           cycle - cycle_before
+           ));
     drain(20000);
     mem_latency_max = 20;
     mem_ready_rate  = 70;
