@@ -16,7 +16,7 @@ depth 10
 abc bmc3
 
 [script]
-read_slang --top lgn_tbu_order_formal lgn_pkg.sv lgn_axi_if.sv lgn_tbu_pkg.sv lgn_fifo.sv lgn_skid.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_downstream.sv lgn_tbu_error_resp.sv lgn_tbu_order_formal.sv
+read_slang --top lgn_tbu_order_formal lgn_pkg.sv lgn_axi_if.sv lgn_tbu_pkg.sv lgn_fifo.sv lgn_skid.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_downstream.sv lgn_tbu_error_resp.sv lgn_tbu_slot_env.sv lgn_tbu_order_formal.sv
 prep -top lgn_tbu_order_formal
 ids: chformal -assert -remove c:* c:a_two_ids %d
 ids: chformal -assume -remove c:m_two_ids
@@ -43,4 +43,5 @@ opt -full
 ../../rtl/tbu/lgn_tbu_order.sv
 ../../rtl/tbu/lgn_tbu_downstream.sv
 ../../rtl/tbu/lgn_tbu_error_resp.sv
+../common/lgn_tbu_slot_env.sv
 lgn_tbu_order_formal.sv
