@@ -51,7 +51,10 @@ read_rtl -top $top {*}$parameters -ignore_assertions -define LGN_ASAP7_MACROS -d
   [read_filelist $filelist]
 read_sdc $sdc
 
-synthesize -stages $out_dir/stages
+# another draw of the gate order, for a second timing run of the same RTL
+set seed 0
+if {[info exists ::env(SYNTH_SEED)]} { set seed $::env(SYNTH_SEED) }
+synthesize -stages $out_dir/stages -seed $seed
 
 write_netlist $out_dir/$top.v
 report_results > $out_dir/results.txt

@@ -35,12 +35,13 @@ $(call ELAB_RUN,$(ELAB_REDUCED_RECORD),$(BUILD)/elab/reduced.log,$(REDUCED_PARAM
 test -z "$$failed"
 endef
 
-# synth: full size at the slow corner
+# synth: full size at the slow corner; SYNTH_SEED draws another gate order of the same RTL
+SYNTH_SEED ?= 0
 define SYNTH_CMD
 @test -d "$(FLOW_HOME)/platforms/asap7" || { echo "synth: FLOW_HOME does not hold the asap7 platform" >&2; exit 1; }
 @rm -rf $(BUILD)/synth/stages $(BUILD)/synth/run.json
 @status=0; \
-$(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl $(TOP) $(RTL_FILES) \
+SYNTH_SEED=$(SYNTH_SEED) $(GATESYN) --run-record $(BUILD)/synth/run.json tools/synth.tcl $(TOP) $(RTL_FILES) \
   syn/lgn_iommu.sdc $(BUILD)/synth $(JOBS) $(SYNTH_LIBS) 2>&1 | tee $(BUILD)/synth/synth.log || status=$$?; \
 $(PYTHON) tools/verdict.py synth $(BUILD)/synth/run.json $$status $(BUILD)/synth/results.txt
 endef
