@@ -46,6 +46,8 @@ from .walk import (
 
 PERF_FIRST = 0x100
 PERF_LAST = 0x138
+HELD_PAGES = 32
+HELD_CONTEXTS = 4
 REGISTER_OFFSETS = {int(reg) for reg in Reg}
 WALKER_CAUSES = {Cause.S1_PAGE_FAULT, Cause.GUEST_PAGE_FAULT, Cause.ACCESS_FAULT}
 
@@ -172,6 +174,10 @@ class IommuModel:
         self.records = []
         self.sealed_epoch = None
         self.floor_epoch = self.seal()
+        self.quiesced = False
+        self.held_pages = {}
+        self.held_contexts = {}
+        self.walked_vmids = set()
 
     @property
     def dir_mode(self):
@@ -209,6 +215,8 @@ class IommuModel:
             return int(self.fq_overflow) | int(self.fq_write_error) << 1, False
         if reg == Reg.IRQ_STATUS:
             return self.irq_status, False
+        if reg == Reg.PWR_STATUS:
+            return int(self.quiesced), False
         return self.registers[reg], False
 
     def write_register(self, offset, value, strobe=0xF):
@@ -595,7 +603,7 @@ class IommuModel:
     def process_commands(self):
         """Execute commands from head to tail; return the events in order."""
         events = []
-        if not self.registers[Reg.CQ_CTRL] & 1:
+        if not self.registers[Reg.CQ_CTRL] & 1 or self.quiesced:
             return events
         base = self.queue_base(Reg.CQ_BASE_LO, Reg.CQ_BASE_HI)
         mask = self.cq_entries - 1
@@ -633,6 +641,7 @@ class IommuModel:
         ):
             self.invalidations.append(Invalidation(command, self.seal(), self.order))
             self.pins = [pin for pin in self.pins if not self.covers_entry(command, pin, pin.va)]
+            self.forget_covered(command)
             return ("inval", command)
         if op == Opcode.SYNC:
             sync = SyncState(len(self.syncs), command, self.order)
@@ -678,6 +687,7 @@ class IommuModel:
             outcome.s1_size,
             outcome.gpa_page or 0,
         )
+        self.translation_used(access, outcome, certain=False)
         for pin in self.pins:
             if (pin.kind, pin.vmid, pin.asid, pin.va, pin.size) == (entry.kind, entry.vmid, entry.asid, entry.va, entry.size):
                 return PinStatus.OK
@@ -692,6 +702,144 @@ class IommuModel:
                 return PinStatus.LIMIT
         self.pins.append(entry)
         return PinStatus.OK
+
+    def pinned(self, access, outcome):
+        if outcome.fault or outcome.kind is None:
+            return False
+        for pin in self.pins:
+            same_tags = (pin.kind, pin.vmid) == (outcome.kind, outcome.vmid) and (pin.asid == outcome.asid or pin.global_)
+            if same_tags and pin.size == outcome.size and pin.va == access.address & ~(pin.size - 1):
+                return True
+        return False
+
+    # entries the caches hold, for walker-read counts
+
+    def access_seen(self, access):
+        """An upstream access was accepted, so its context may be cached and its walk may warm the walk cache."""
+        key = (access.did, access.pid)
+        self.held_contexts.setdefault(key, False)
+        context = self.read_context(access.did, access.pid) if self.dir_mode == DirMode.TWO_LEVEL else None
+        if isinstance(context, Context) and context.kind is not None:
+            self.walked_vmids.add(context.vmid)
+
+    def translation_used(self, access, outcome=None, certain=True):
+        """A translation of this access was used, so its entry and context are cached."""
+        if outcome is None:
+            outcome = self.translate(access)
+        if self.dir_mode == DirMode.TWO_LEVEL:
+            self.held_contexts[(access.did, access.pid)] = True
+        if outcome.fault or outcome.kind is None:
+            return
+        self.walked_vmids.add(outcome.vmid)
+        key = (access.did, access.pid, access.address >> PAGE_SHIFT)
+        held = self.held_pages.get(key)
+        self.held_pages[key] = (certain or bool(held and held[0]), outcome)
+
+    def forget_covered(self, command):
+        """Drop the entries that an invalidation removes once its SYNC completes."""
+        for key, (_, outcome) in list(self.held_pages.items()):
+            if self.covers_entry(command, outcome, key[2] << PAGE_SHIFT):
+                del self.held_pages[key]
+        for did, pid in list(self.held_contexts):
+            if self.covers_context(command, Access(0, did=did, pid=pid)):
+                del self.held_contexts[(did, pid)]
+
+    def clear_caches(self):
+        self.pins = []
+        self.held_pages = {}
+        self.held_contexts = {}
+        self.walked_vmids = set()
+        self.port_counters.invalidate()
+        self.floor_epoch = self.seal()
+
+    def expected_reads(self, access):
+        """Page-table and directory reads of an access made alone, as ((low, high), (low, high)).
+
+        An entry used since the last invalidation that covers it is taken as
+        held while no more than HELD_PAGES pages and HELD_CONTEXTS contexts
+        have been used, although the specification lets any entry but a
+        pinned one be evicted at any time.
+        """
+        outcome = self.translate(access)
+        if outcome.fault:
+            raise ValueError(f"{access} faults, and a fault reports no walk reads")
+        tables = len(outcome.reads)
+        directory = 0
+        if self.dir_mode == DirMode.TWO_LEVEL:
+            context = self.read_context(access.did, access.pid)
+            process_entry = isinstance(context, Context) and context.pide and context.mode in (Mode.S1, Mode.NESTED)
+            directory = 3 if process_entry else 2
+        held_context = self.held_contexts.get((access.did, access.pid))
+        if held_context and len(self.held_contexts) <= HELD_CONTEXTS:
+            directory_reads = (0, 0)
+        elif held_context is None:
+            directory_reads = (directory, directory)
+        else:
+            directory_reads = (0, directory)
+        if outcome.kind is None or self.pinned(access, outcome):
+            return (0, 0), directory_reads
+        held = self.held_pages.get((access.did, access.pid, access.address >> PAGE_SHIFT))
+        if held and held[0] and len(self.held_pages) <= HELD_PAGES:
+            table_reads = (0, 0)
+        elif held:
+            table_reads = (0, tables)
+        elif outcome.vmid in self.walked_vmids:
+            table_reads = (1, tables)
+        else:
+            table_reads = (tables, tables)
+        return table_reads, directory_reads
+
+    # Q-channel
+
+    def quiesce_outcomes(self, address_valid=False, unretired=0):
+        """The answers the block may give to a quiesce request, and the reasons for a deny.
+
+        address_valid tells that an upstream ARVALID or AWVALID was high
+        while the drain had not ended, and unretired counts the commands
+        between the block's CQ_HEAD and CQ_TAIL when it saw the request.
+        """
+        reasons = []
+        if self.stalled:
+            reasons.append("stalled transaction")
+        if address_valid:
+            reasons.append("address valid during the drain")
+        ring_on = self.registers[Reg.CQ_CTRL] & 1
+        if ring_on and self.registers[Reg.CQ_HEAD] != self.registers[Reg.CQ_TAIL] & (self.cq_entries - 1):
+            reasons.append("commands left in the ring")
+        elif ring_on and not self.cq_error and unretired >= 2:
+            reasons.append("commands left in the ring")
+        if reasons:
+            return {"deny"}, reasons
+        # a single unretired command retires in the drain only if the queue had fetched it
+        if ring_on and not self.cq_error and unretired == 1:
+            return {"accept", "deny"}, []
+        return {"accept"}, []
+
+    def quiesce_accepted(self):
+        """Enter the stopped state; return the rules that the accept broke."""
+        broken = []
+        if self.open_syncs():
+            broken.append(f"{len(self.open_syncs())} SYNC still open")
+        if self.stalled:
+            broken.append("stalled transactions left")
+        self.quiesced = True
+        if self.registers[Reg.PWR_CTRL] & 1:
+            self.clear_caches()
+        return broken
+
+    def quiesce_released(self):
+        """Leave the stopped state and run the commands posted while stopped."""
+        self.quiesced = False
+        return self.process_commands()
+
+    def stall_seen(self, record):
+        self.stalled[record.stall_tag] = record
+
+    def qactive_when_idle(self, address_valid=False, psel=False):
+        """qactive_o once every unit enable is off: the inputs and commands waiting in the enabled ring."""
+        waiting = self.registers[Reg.CQ_HEAD] != self.registers[Reg.CQ_TAIL] & (self.cq_entries - 1)
+        ring = bool(self.registers[Reg.CQ_CTRL] & 1) and not self.cq_error and waiting
+        return address_valid or psel or ring
 
     # faults
 
