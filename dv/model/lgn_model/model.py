@@ -714,23 +714,39 @@ class IommuModel:
 
     # entries the caches hold, for walker-read counts
 
-    def access_seen(self, access):
-        """An upstream access was accepted, so its context may be cached and its walk may warm the walk cache."""
-        key = (access.did, access.pid)
-        self.held_contexts.setdefault(key, False)
-        context = self.read_context(access.did, access.pid) if self.dir_mode == DirMode.TWO_LEVEL else None
-        if isinstance(context, Context) and context.kind is not None:
-            self.walked_vmids.add(context.vmid)
+    def settled_order(self):
+        """Command order up to which every invalidation is known to have taken effect."""
+        return max((sync.order for sync in self.syncs if sync.completed), default=0)
 
-    def translation_used(self, access, outcome=None, certain=True):
-        """A translation of this access was used, so its entry and context are cached."""
+    def access_seen(self, access):
+        """An upstream access was accepted; return its stamp for translation_used."""
+        if self.dir_mode == DirMode.TWO_LEVEL:
+            self.held_contexts.setdefault((access.did, access.pid), False)
+            context = self.read_context(access.did, access.pid)
+            if isinstance(context, Context) and context.kind is not None:
+                self.walked_vmids.add(context.vmid)
+        return self.settled_order()
+
+    def translation_used(self, access, outcome=None, stamp=None, certain=True):
+        """A translation of this access was used, so its entry and context are cached.
+
+        An invalidation that covers the entry and was not settled when the
+        access was accepted may have made its walk stale, and a stale walk
+        fills nothing, so such an entry is only possibly held.
+        """
         if outcome is None:
             outcome = self.translate(access)
+        if stamp is None:
+            stamp = self.settled_order()
+        unsettled = [inval.command for inval in self.invalidations if inval.order > stamp]
         if self.dir_mode == DirMode.TWO_LEVEL:
-            self.held_contexts[(access.did, access.pid)] = True
+            context_key = (access.did, access.pid)
+            context_sure = not any(self.covers_context(command, access) for command in unsettled)
+            self.held_contexts[context_key] = context_sure or bool(self.held_contexts.get(context_key))
         if outcome.fault or outcome.kind is None:
             return
         self.walked_vmids.add(outcome.vmid)
+        certain = certain and not any(self.covers_entry(command, outcome, access.address) for command in unsettled)
         key = (access.did, access.pid, access.address >> PAGE_SHIFT)
         held = self.held_pages.get(key)
         self.held_pages[key] = (certain or bool(held and held[0]), outcome)
@@ -791,12 +807,14 @@ class IommuModel:
 
     # Q-channel
 
-    def quiesce_outcomes(self, address_valid=False, unretired=0):
+    def quiesce_outcomes(self, address_valid=False, unretired=0, head_fetched=None):
         """The answers the block may give to a quiesce request, and the reasons for a deny.
 
         address_valid tells that an upstream ARVALID or AWVALID was high
-        while the drain had not ended, and unretired counts the commands
-        between the block's CQ_HEAD and CQ_TAIL when it saw the request.
+        while the drain had not ended, unretired counts the commands between
+        the block's CQ_HEAD and CQ_TAIL when it saw the request, and
+        head_fetched tells whether the command at CQ_HEAD had been read by
+        then (None when its read was still in flight).
         """
         reasons = []
         if self.stalled:
@@ -812,7 +830,10 @@ class IommuModel:
             return {"deny"}, reasons
         # a single unretired command retires in the drain only if the queue had fetched it
         if ring_on and not self.cq_error and unretired == 1:
-            return {"accept", "deny"}, []
+            if head_fetched is None:
+                return {"accept", "deny"}, []
+            if not head_fetched:
+                return {"deny"}, ["commands left in the ring"]
         return {"accept"}, []
 
     def quiesce_accepted(self):

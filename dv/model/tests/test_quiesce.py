@@ -55,6 +55,8 @@ def test_deny_reasons(warm):
     assert model.quiesce_outcomes(address_valid=True) == ({"deny"}, ["address valid during the drain"])
     assert model.quiesce_outcomes(unretired=2) == ({"deny"}, ["commands left in the ring"])
     assert model.quiesce_outcomes(unretired=1) == ({"accept", "deny"}, [])
+    assert model.quiesce_outcomes(unretired=1, head_fetched=True) == ({"accept"}, [])
+    assert model.quiesce_outcomes(unretired=1, head_fetched=False) == ({"deny"}, ["commands left in the ring"])
     model.stall_seen(FaultRecord(Cause.S1_PAGE_FAULT, stalled=True, stall_tag=0x21))
     assert model.quiesce_outcomes()[0] == {"deny"}
     model.write_register(Reg.RESUME, 0x21 << 8 | 1)
@@ -140,3 +142,23 @@ def test_reset_leaves_the_stopped_state(warm):
     model.quiesce_accepted()
     model.reset()
     assert model.read_register(Reg.PWR_STATUS) == (0, False)
+
+
+def test_walk_made_stale_by_an_unsettled_invalidation_may_not_fill(warm):
+    model, _, ring, _ = warm
+    stamp = model.access_seen(access(0))
+    submit(model, ring, Command(Opcode.INVAL_VA, vmid=3, address=PAGE), Command(Opcode.SYNC))
+    model.translation_used(access(0), stamp=stamp)
+    assert model.expected_reads(access(0, 0x20)) == ((0, 3), (0, 0))
+    model.sync_completed()
+    stamp = model.access_seen(access(0, 0x40))
+    model.translation_used(access(0, 0x40), stamp=stamp)
+    assert model.expected_reads(access(0, 0x50)) == ((0, 0), (0, 0))
+
+
+def test_context_invalidation_leaves_pages_but_reads_the_directory(warm):
+    model, _, ring, _ = warm
+    model.translation_used(access(0), stamp=model.access_seen(access(0)))
+    submit(model, ring, Command(Opcode.INVAL_CTX, did=DID), Command(Opcode.SYNC))
+    model.sync_completed()
+    assert model.expected_reads(access(0, 0x20)) == ((0, 0), (2, 2))
