@@ -79,6 +79,7 @@ class Scoreboard:
     # upstream
 
     def upstream_address(self, transaction):
+        transaction.stamp = self.model.access_seen(self.access_of(transaction))
         if transaction.write:
             self.pending_writes[transaction.port].append(transaction)
         else:
@@ -118,6 +119,7 @@ class Scoreboard:
         upstream.downstream = down
         down.upstream = upstream
         self.in_flight[(port, down.serial, down.write)] = (down, upstream, legal)
+        self.model.translation_used(self.access_of(upstream), legal[0], getattr(upstream, "stamp", None))
         if down.fields() != upstream.fields():
             self.error(f"port {port}: fields changed downstream: upstream {upstream.fields()} downstream {down.fields()}")
 
@@ -232,6 +234,8 @@ class Scoreboard:
             if record.reserved_bits(words):
                 self.error(f"fault record at {write.address:#x} has reserved bits set: {[hex(word) for word in words]}")
             self.records.append((write.address, record))
+            if record.stalled:
+                self.model.stall_seen(record)
             return
         if write.length == 0 and write.size == 2:
             if write.error:
