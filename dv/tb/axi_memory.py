@@ -141,6 +141,7 @@ class WalkerMemory:
         self.busy = busy
         self.read_listeners = []
         self.write_listeners = []
+        self.last_beat_listeners = []
         self.before_atomic = None
         self.errors = []
         self.cycle = 0
@@ -216,6 +217,9 @@ class WalkerMemory:
         if self.value("wvalid") and self.value("wready"):
             self.w_beats.append((self.value("wdata"), self.value("wstrb"), self.value("wlast")))
         if self.r_current is not None and self.value("rready"):
+            if self.r_current[4]:
+                for listener in self.last_beat_listeners:
+                    listener(self.r_current[1])
             self.r_current = None
         if self.b_current is not None and self.value("bready"):
             self.b_current = None
