@@ -3,8 +3,9 @@ import pyuvm
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 from env import TopTest
 from images import KIB4, READ_WRITE
+from qchannel import QChannel
 
-from lgn_model.formats import PTE_U, Command, Opcode, PinStatus, Reg
+from lgn_model.formats import PTE_U, Access, Command, Opcode, PinStatus, Reg
 from scoreboard import DIRECTORY_ID, WALK_IDS
 
 DID = 0x0091
@@ -27,6 +28,7 @@ class QuiesceTest(TopTest):
         self.table_reads = 0
         self.directory_reads = 0
         self.env.walker.read_listeners.append(self.count_read)
+        self.qchannel = QChannel(self)
         return directory
 
     # the pages are U=1 so that PIN can translate them, so every access is unprivileged
@@ -46,40 +48,31 @@ class QuiesceTest(TopTest):
         elif read.axi_id == DIRECTORY_ID:
             self.directory_reads += 1
 
-    async def reads_for(self, va, port=0):
+    async def reads_for(self, va, port=0, text=None):
+        """Read va alone and check its walker reads against the model; return (table, directory) reads."""
+        (table_low, table_high), (directory_low, directory_high) = self.model.expected_reads(Access(va, did=DID))
         tables, directory = self.table_reads, self.directory_reads
         response = await self.read(va, DID, port=port)
         self.check(response.resp == 0, f"read {va:#x} on port {port} answered {response.resp}")
         await ClockCycles(self.dut.clk_i, 10)
-        return self.table_reads - tables, self.directory_reads - directory
+        tables, directory = self.table_reads - tables, self.directory_reads - directory
+        text = text or f"read {va:#x} on port {port}"
+        self.logger.info(
+            "%s: %d table reads (model %d to %d), %d directory reads (model %d to %d)",
+            text, tables, table_low, table_high, directory, directory_low, directory_high,
+        )  # fmt: skip
+        self.check(table_low <= tables <= table_high, f"{text}: {tables} table reads, the model allows {table_low} to {table_high}")
+        self.check(
+            directory_low <= directory <= directory_high,
+            f"{text}: {directory} directory reads, the model allows {directory_low} to {directory_high}",
+        )
+        return tables, directory
 
-    async def request(self, limit=20_000):
-        """Drop qreqn_i and return 'accept', 'deny' or None after limit cycles."""
-        dut = self.dut
-        dut.qreqn_i.value = 0
-        for _ in range(limit):
-            await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.qdeny_o.value):
-                return "deny"
-            if not int(dut.qacceptn_o.value):
-                return "accept"
-        return None
+    async def request(self, **options):
+        return await self.qchannel.quiesce(**options)
 
-    async def release(self, limit=200):
-        """Raise qreqn_i and wait for the run state."""
-        dut = self.dut
-        await RisingEdge(dut.clk_i)
-        dut.qreqn_i.value = 1
-        for _ in range(limit):
-            await RisingEdge(dut.clk_i)
-            await ReadOnly()
-            if int(dut.qacceptn_o.value) and not int(dut.qdeny_o.value):
-                await RisingEdge(dut.clk_i)
-                return True
-        self.check(False, "the Q-channel did not return to run after qreqn_i rose")
-        await RisingEdge(dut.clk_i)
-        return False
+    async def release(self):
+        return await self.qchannel.release()
 
     async def normal_operation(self, offset=0x70):
         for port in range(4):
@@ -96,29 +89,23 @@ class WarmCachesThenQuiesce(QuiesceTest):
         await self.write_reg(Reg.PWR_CTRL, self.mode)
         await self.submit(Command(Opcode.PIN, did=DID, address=PAGE + 3 * KIB4))
         self.check(self.model.pin_status == PinStatus.OK, f"model gives PIN_STATUS {self.model.pin_status}")
+        await self.sync()
         for va in (PAGE, PAGE + KIB4):
             await self.reads_for(va + 0x10)
         await self.reads_for(PAGE + 2 * KIB4 + 0x10, port=1)
-        warm, _ = await self.reads_for(PAGE + 0x20)
-        self.logger.info("second access to a warm page: %d table reads", warm)
+        await self.reads_for(PAGE + 0x20, text="second access to a warm page")
 
         outcome = await self.request()
         self.check(outcome == "accept", f"quiesce of an idle block ended in {outcome}")
         await RisingEdge(self.dut.clk_i)
-        await self.read_reg(Reg.PWR_STATUS, expected=1)
+        await self.qchannel.check_status()
         await self.release()
-        await self.read_reg(Reg.PWR_STATUS, expected=0)
+        await self.qchannel.check_status()
 
-        counts = {
-            "micro-TLB page": await self.reads_for(PAGE + 0x30),
-            "main-TLB page": await self.reads_for(PAGE + KIB4 + 0x30, port=2),
-            "pinned page": await self.reads_for(PAGE + 3 * KIB4 + 0x30, port=3),
-        }
-        self.check_counts(counts)
+        await self.reads_for(PAGE + 0x30, text="micro-TLB page")
+        await self.reads_for(PAGE + KIB4 + 0x30, port=2, text="main-TLB page")
+        await self.reads_for(PAGE + 3 * KIB4 + 0x30, port=3, text="pinned page")
         await self.normal_operation()
-
-    def check_counts(self, counts):
-        raise NotImplementedError
 
 
 @pyuvm.test()
@@ -127,23 +114,12 @@ class QuiesceInvalidateMode(WarmCachesThenQuiesce):
 
     mode = 1
 
-    def check_counts(self, counts):
-        for name, (tables, _) in counts.items():
-            self.check(tables > 0, f"{name} made no table read after a quiesce in invalidate mode")
-        _, directory = counts["micro-TLB page"]
-        self.check(directory > 0, "first access after a quiesce in invalidate mode read no context")
-
 
 @pyuvm.test()
 class QuiesceRetainMode(WarmCachesThenQuiesce):
     """QMODE=0 keeps the caches, so warm pages make no table read after the exit."""
 
     mode = 0
-
-    def check_counts(self, counts):
-        for name, (tables, directory) in counts.items():
-            self.check(tables == 0, f"{name} made {tables} table reads after a quiesce in retain mode")
-            self.check(directory == 0, f"{name} made {directory} context reads after a quiesce in retain mode")
 
 
 @pyuvm.test()
@@ -184,14 +160,18 @@ class QuiesceDeniedByAddressValid(QuiesceTest):
         for index, write in enumerate((False, True)):
             first = self.start_read(PAGE + (2 * index) * KIB4 + 0x10, DID, axi_id=1)
             await ClockCycles(dut.clk_i, 12)
-            task = cocotb.start_soon(self.request())
-            await ClockCycles(dut.clk_i, 4)
             address = PAGE + (2 * index + 1) * KIB4 + 0x20
-            if write:
-                late = self.start_write(address, bytes(range(16)), DID, port=2, axi_id=2)
-            else:
-                late = self.start_read(address, DID, port=1, axi_id=2)
-            outcome = await task
+            started = []
+
+            async def raise_late(address=address, write=write, started=started):
+                await ClockCycles(dut.clk_i, 4)
+                if write:
+                    started.append(self.start_write(address, bytes(range(16)), DID, port=2, axi_id=2))
+                else:
+                    started.append(self.start_read(address, DID, port=1, axi_id=2))
+
+            outcome = await self.request(address_valid=True, during=raise_late)
+            late = started[0]
             kind = "AWVALID" if write else "ARVALID"
             self.check(outcome == "deny", f"quiesce with an {kind} during the drain ended in {outcome}")
             self.check(not first.is_set(), f"the walk finished before the {kind} was raised, so the case was not reached")
@@ -251,7 +231,7 @@ class QactiveWhileStopped(QuiesceTest):
         self.check(outcome == "accept", f"quiesce of an idle block ended in {outcome}")
         await ClockCycles(dut.clk_i, 400)
         await ReadOnly()
-        self.check(int(dut.qactive_o.value) == 0, "qactive_o high in a stopped, idle block")
+        self.qchannel.check_qactive("in a stopped, idle block")
 
         seen = []
 
@@ -263,13 +243,22 @@ class QactiveWhileStopped(QuiesceTest):
                     seen.append(int(dut.qactive_o.value))
 
         watcher = cocotb.start_soon(watch_apb())
-        await self.read_reg(Reg.PWR_STATUS, expected=1)
+        await self.qchannel.check_status()
         await self.read_reg(Reg.CQ_HEAD, expected=self.ring.tail)
         watcher.cancel()
         self.check(seen and all(seen), f"qactive_o during APB transfers while stopped: {seen}")
         await ClockCycles(dut.clk_i, 20)
         await ReadOnly()
-        self.check(int(dut.qactive_o.value) == 0, "qactive_o high after the APB transfers ended")
+        self.qchannel.check_qactive("after the APB transfers ended")
+
+        # a command posted while stopped waits for the exit
+        msi_count = len(self.scoreboard.msi_seen)
+        await self.submit(Command(Opcode.SYNC, msi=True, msi_data=0x7400, msi_address=0x0F00_0380))
+        await ClockCycles(dut.clk_i, 300)
+        await ReadOnly()
+        self.qchannel.check_qactive("with a command posted while stopped")
+        self.check(len(self.scoreboard.msi_seen) == msi_count, "a command posted while stopped ran before the exit")
+        await RisingEdge(dut.clk_i)
 
         held = self.start_read(PAGE + 0x20, DID, port=2, axi_id=5)
         valid_cycles = 0
@@ -282,6 +271,12 @@ class QactiveWhileStopped(QuiesceTest):
                 self.check(int(dut.s2_axi_arready.value) == 0, "ARREADY high while stopped")
         self.check(valid_cycles > 0, "ARVALID never seen while stopped")
         self.check(not held.is_set(), "a read was served while stopped")
+
         await self.release()
         await held.wait()
         self.check(held.data.resp == 0, f"read held over the quiesce answered {held.data.resp}")
+        for _ in range(20_000):
+            if len(self.scoreboard.msi_seen) > msi_count:
+                break
+            await RisingEdge(dut.clk_i)
+        self.check(len(self.scoreboard.msi_seen) > msi_count, "the SYNC posted while stopped never ran after the exit")
