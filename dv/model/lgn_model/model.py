@@ -776,6 +776,8 @@ class IommuModel:
         have been used, although the specification lets any entry but a
         pinned one be evicted at any time.
         """
+        if self.registers[Reg.CTRL] >> 4 & 3:
+            raise ValueError("walker reads are predicted only with CTRL.PF_DIST = 0, because prefetches walk too")
         outcome = self.translate(access)
         if outcome.fault:
             raise ValueError(f"{access} faults, and a fault reports no walk reads")

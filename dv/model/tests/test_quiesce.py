@@ -162,3 +162,10 @@ def test_context_invalidation_leaves_pages_but_reads_the_directory(warm):
     submit(model, ring, Command(Opcode.INVAL_CTX, did=DID), Command(Opcode.SYNC))
     model.sync_completed()
     assert model.expected_reads(access(0, 0x20)) == ((0, 0), (2, 2))
+
+
+def test_walker_reads_are_not_predicted_with_prefetch(warm):
+    model, _, _, _ = warm
+    model.write_register(Reg.CTRL, 0x12)
+    with pytest.raises(ValueError):
+        model.expected_reads(access(0))
