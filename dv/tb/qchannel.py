@@ -104,10 +104,11 @@ class QChannel:
             await RisingEdge(dut.clk_i)
             await ReadOnly()
             if int(dut.qacceptn_o.value) and not int(dut.qdeny_o.value):
-                await RisingEdge(dut.clk_i)
+                # leave the stopped state before the next edge, which may already carry a handshake
                 if self.outcome == "accept":
                     self.model.quiesce_released()
                 self.outcome = None
+                await RisingEdge(dut.clk_i)
                 return True
         self.test.check(False, "the Q-channel did not return to run after qreqn_i rose")
         await RisingEdge(dut.clk_i)

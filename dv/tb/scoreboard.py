@@ -79,6 +79,9 @@ class Scoreboard:
     # upstream
 
     def upstream_address(self, transaction):
+        if self.model.quiesced:
+            kind = "AW" if transaction.write else "AR"
+            self.error(f"port {transaction.port}: {kind} va {transaction.address:#x} accepted while the block is stopped")
         transaction.stamp = self.model.access_seen(self.access_of(transaction))
         if transaction.write:
             self.pending_writes[transaction.port].append(transaction)
