@@ -48,9 +48,23 @@ module lgn_fifo #(
     end
   end
 
-  assign pop_data_o = mem[read_ptr];
+  // read rows past DEPTH repeat lower rows, so that no index leaves the array. The pointers
+  // never reach them.
+  if (DEPTH == 2 ** PTR_W) begin : g_read_direct
+    assign pop_data_o = mem[read_ptr];
+  end else begin : g_read_padded
+    T read_rows[2**PTR_W];
+
+    for (genvar row = 0; row < 2 ** PTR_W; row++) begin : g_row
+      localparam int unsigned SOURCE_ROW = (row < DEPTH) ? row : row - DEPTH;
+      assign read_rows[row] = mem[SOURCE_ROW];
+    end
+
+    assign pop_data_o = read_rows[read_ptr];
+  end
+
   assign empty_o = (count == '0);
-  assign full_o = (count == COUNT_W'(DEPTH));
+  assign full_o  = (count == COUNT_W'(DEPTH));
   assign count_o = count;
 
 endmodule
