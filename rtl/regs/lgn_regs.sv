@@ -46,6 +46,8 @@ module lgn_regs
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4C47_4E01;
   localparam logic [APB_DATA_W-1:0] CAP_VALUE = 32'h0008_01F4;
   localparam int unsigned NUM_COUNTERS = 15;
+  localparam int unsigned PERF_INDEX_W = 4;
+  localparam int unsigned PERF_SLOTS = 2 ** PERF_INDEX_W;
   localparam int unsigned HI_ADDR_W = PA_W - 32;
 
   // interrupt status bits
@@ -130,8 +132,9 @@ module lgn_regs
   logic [NUM_COUNTERS-1:0][1:0] perf_inc;
   logic [NUM_COUNTERS-1:0] perf_clear;
   logic [NUM_COUNTERS-1:0][APB_DATA_W-1:0] perf_count;
+  logic [PERF_SLOTS-1:0][APB_DATA_W-1:0] perf_slots;
   logic perf_hit;
-  logic [3:0] perf_index;
+  logic [PERF_INDEX_W-1:0] perf_index;
 
   // the per-port counters add up to two events a cycle, the others one
   always_comb begin
@@ -149,16 +152,11 @@ module lgn_regs
     perf_inc[2*NUM_PORTS+6] = 2'(perf.gated_idle);
   end
 
-  assign perf_index = offset[5:2];
+  assign perf_index = offset[PERF_INDEX_W+1:2];
   assign perf_hit = (offset[APB_ADDR_W-1:6] == OFF_PERF_BASE[APB_ADDR_W-1:6]) &&
       (32'(perf_index) < NUM_COUNTERS);
 
-  always_comb begin
-    perf_clear = '0;
-    if (write_ok && perf_hit) begin
-      perf_clear[perf_index] = 1'b1;
-    end
-  end
+  assign perf_clear = NUM_COUNTERS'(write_ok && perf_hit) << perf_index;
 
   lgn_regs_counters #(
       .NUM_COUNTERS(NUM_COUNTERS),
@@ -170,6 +168,9 @@ module lgn_regs
       .clear_i(perf_clear),
       .count_o(perf_count)
   );
+
+  // the counter read-out is padded with zero to every value of the index
+  assign perf_slots = (PERF_SLOTS * APB_DATA_W)'(perf_count);
 
   // decode and read mux
   always_comb begin
@@ -221,7 +222,7 @@ module lgn_regs
       OFF_RESUME: read_data = '0;
       default: begin
         if (perf_hit) begin
-          read_data = perf_count[perf_index];
+          read_data = perf_slots[perf_index];
         end else begin
           decode_hit = 1'b0;
         end
