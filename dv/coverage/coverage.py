@@ -317,9 +317,10 @@ def write_report(files, exclusions, sources, out, target):
             table.append("  ".join("-" * width for width in widths))
 
     notes = []
+    stale = []
     for exclusion in exclusions:
         if exclusion.points == 0:
-            notes.append(f"exclusion line {exclusion.number} ({exclusion.glob} | {exclusion.text}) matches no point")
+            stale.append(f"exclusion line {exclusion.number} ({exclusion.glob} | {exclusion.text}) matches no point")
         for where in exclusion.hit:
             notes.append(f"exclusion line {exclusion.number} covers a point that was hit at {where}")
 
@@ -337,6 +338,8 @@ def write_report(files, exclusions, sources, out, target):
     print()
     for note in notes:
         print(f"warning: {note}")
+    for entry in stale:
+        print(f"error: {entry}")
     if covers:
         print("cover properties:")
         print("\n".join("  " + line for line in covers))
@@ -345,7 +348,7 @@ def write_report(files, exclusions, sources, out, target):
     line_ok = percent(total[0], total[1]) >= target
     branch_ok = percent(total[2], total[3]) >= target
     missed_covers = sum(1 for line in covers if line.startswith("MISSED"))
-    return line_ok and branch_ok and not missed_covers, missed_covers
+    return line_ok and branch_ok, missed_covers, stale
 
 
 def main():
@@ -439,7 +442,7 @@ def main():
         return 1
     sources = {}
     files = measure(merged, exclusions, sources)
-    met, missed_covers = write_report(files, exclusions, sources, out, args.target)
+    met, missed_covers, stale = write_report(files, exclusions, sources, out, args.target)
     for problem in problems:
         print(f"error: {problem}")
     print(f"results in {os.path.relpath(out, ROOT)}/ (summary.txt, missed.txt, merged.info, annotated/)")
@@ -447,9 +450,17 @@ def main():
     if problems:
         print("coverage: fail (a build or suite did not run to completion)")
         return 1
+    reasons = []
     if not met:
-        reason = f"below the {args.target:g}% target" if not missed_covers else "a cover property was never hit"
-        print(f"coverage: fail ({reason})")
+        reasons.append(f"below the {args.target:g}% target")
+    if missed_covers:
+        reasons.append("a cover property was never hit")
+    if stale:
+        lines = ", ".join(entry.split(" (")[0].removeprefix("exclusion ") for entry in stale)
+        reasons.append(f"exclusion {lines} matches no point" if len(stale) == 1
+                       else f"exclusions {lines} match no point")
+    if reasons:
+        print(f"coverage: fail ({'; '.join(reasons)})")
         return 1
     print("coverage: pass")
     return 0
