@@ -5,7 +5,6 @@ GATESYN ?= gatesyn
 export POPPY ?= poppy
 
 ASAP7_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM
-CLOCK_GATE ?= lgn_clock_gate
 
 # slow corner cells, macros last because the first file sets the units
 SYNTH_LIBS = \
@@ -16,16 +15,20 @@ SYNTH_LIBS = \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/fakeram_256x128.lib
 
-# elab: gatesyn lint with the chip rules, at the shipped sizes and at REDUCED_PARAMS of the Makefile
+# elab: gatesyn lint with the chip rules, at the shipped sizes and at REDUCED_PARAMS of the Makefile.
+# The clock gate is read with its latch model, because a black box there makes every register behind
+# it look like a race (SV-258). Latches then go through the waiver list, as --no-latches refuses that one too.
+ELAB_WAIVERS = tools/elab_waivers.txt
 ELAB_RECORD = $(BUILD)/elab/run.json
 ELAB_REDUCED_RECORD = $(BUILD)/elab/reduced.json
 
 define ELAB_RUN
-rm -f $(1); \
+rm -f $(1) $(BUILD)/elab/$(4)-latch.txt; \
 status=0; \
-$(GATESYN) --run-record $(1) lint --top $(TOP) $(addprefix -G ,$(3)) --rules chip --no-latches \
-  --blackbox $(CLOCK_GATE) -f $(RTL_FILES) 2>&1 | tee $(2) || status=$$?; \
-$(PYTHON) tools/verdict.py $(4) $(1) $$status || failed="$$failed $(4)"
+$(GATESYN) --run-record $(1) lint --top $(TOP) $(addprefix -G ,$(3)) --rules chip \
+  --lists $(BUILD)/elab/$(4)- -f $(RTL_FILES) 2>&1 | tee $(2) || status=$$?; \
+$(PYTHON) tools/verdict.py $(4) $(1) $$status --log $(2) --latches $(BUILD)/elab/$(4)-latch.txt \
+  --waivers $(ELAB_WAIVERS) || failed="$$failed $(4)"
 endef
 
 define ELAB_CMD
