@@ -2,9 +2,11 @@
 depth1
 depth3
 depth4
+depth10
 
 [options]
 mode prove
+timeout 600
 
 [engines]
 abc pdr
@@ -13,6 +15,7 @@ abc pdr
 depth1: read_slang --top lgn_fifo_formal -G DEPTH=1 lgn_fifo.sv lgn_fifo_formal.sv
 depth3: read_slang --top lgn_fifo_formal -G DEPTH=3 lgn_fifo.sv lgn_fifo_formal.sv
 depth4: read_slang --top lgn_fifo_formal -G DEPTH=4 lgn_fifo.sv lgn_fifo_formal.sv
+depth10: read_slang --top lgn_fifo_formal -G DEPTH=10 lgn_fifo.sv lgn_fifo_formal.sv
 prep -top lgn_fifo_formal
 
 [files]
