@@ -284,7 +284,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def write_report(files, exclusions, sources, out, target):
+def write_report(files, exclusions, sources, out, target, partial=False):
     units = defaultdict(lambda: [0, 0, 0, 0])
     misses = []
     for relative in sorted(files):
@@ -338,8 +338,11 @@ def write_report(files, exclusions, sources, out, target):
     print()
     for note in notes:
         print(f"warning: {note}")
+    # a run of some suites leaves other files unmeasured, so only a full run can fail on these
     for entry in stale:
-        print(f"error: {entry}")
+        print(f"{'warning' if partial else 'error'}: {entry}")
+    if partial:
+        stale = []
     if covers:
         print("cover properties:")
         print("\n".join("  " + line for line in covers))
@@ -442,7 +445,7 @@ def main():
         return 1
     sources = {}
     files = measure(merged, exclusions, sources)
-    met, missed_covers, stale = write_report(files, exclusions, sources, out, args.target)
+    met, missed_covers, stale = write_report(files, exclusions, sources, out, args.target, bool(args.suite))
     for problem in problems:
         print(f"error: {problem}")
     print(f"results in {os.path.relpath(out, ROOT)}/ (summary.txt, missed.txt, merged.info, annotated/)")
