@@ -13,7 +13,8 @@ module lgn_clock_gate (
       .CLK (clk_i)
   );
 `else
-  // behavioural latch gate for simulation
+  // behavioural latch gate for simulation. clk_o stays a continuous assignment, because a
+  // non-blocking one would clock the gated registers after those on clk_i have changed.
   logic en_latched;
 
   always_latch begin
