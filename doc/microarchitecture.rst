@@ -306,8 +306,10 @@ format as well.
 Command and fault queues
 ------------------------
 
-The command queue fetches commands from the ring in memory and runs
-them one at a time. Invalidations are sent into the pipeline, PIN uses
+The command queue fetches commands from the ring in memory, up to four
+in one read, and runs them one at a time. A read stops at the tail, at
+the end of the ring and at the end of a 4 KiB page (256 commands), so no
+walker-port read crosses a page. Invalidations are sent into the pipeline, PIN uses
 the command queue's credit, and RESUME goes straight to the named TBU.
 SYNC runs its five steps in order: wait for invalidations and scans to
 finish, wait until no stale request remains, send an epoch flip marker,

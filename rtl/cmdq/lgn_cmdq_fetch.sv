@@ -65,15 +65,19 @@ module lgn_cmdq_fetch
   logic ahead_found;
   assign head_slot = head_slot_i;
 
-  // burst size: up to four commands, never past the tail, the ring end or the buffer
+  // burst size: up to four commands, never past the tail, the ring end, a 4 KiB page or the buffer
+  localparam int unsigned PAGE_CMD_W = 8;
+
   logic [QUEUE_IDX_W-1:0] unfetched;
   logic [QUEUE_IDX_W:0] to_ring_end;
+  logic [PAGE_CMD_W:0] to_page_end;
   logic [CMDQ_COUNT_W-1:0] space;
   logic [CMDQ_BURST_W-1:0] burst;
   logic issue;
 
   assign unfetched = (tail_i - fetch_idx_q) & mask_i;
   assign to_ring_end = {1'b0, mask_i} - {1'b0, fetch_idx_q} + 1'b1;
+  assign to_page_end = (PAGE_CMD_W + 1)'(1 << PAGE_CMD_W) - {1'b0, fetch_idx_q[PAGE_CMD_W-1:0]};
   assign space = CMDQ_COUNT_W'(CMDQ_SLOTS) - count_q;
 
   always_comb begin
@@ -83,6 +87,9 @@ module lgn_cmdq_fetch
     end
     if (to_ring_end < (QUEUE_IDX_W + 1)'(burst)) begin
       burst = CMDQ_BURST_W'(to_ring_end);
+    end
+    if (to_page_end < (PAGE_CMD_W + 1)'(burst)) begin
+      burst = CMDQ_BURST_W'(to_page_end);
     end
     if (space < CMDQ_COUNT_W'(burst)) begin
       burst = CMDQ_BURST_W'(space);
@@ -104,7 +111,11 @@ module lgn_cmdq_fetch
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      req_addr_q  <= {base_ppn_i + PPN_W'(fetch_idx_q[QUEUE_IDX_W-1:8]), fetch_idx_q[7:0], 4'b0000};
+      req_addr_q <= {
+        base_ppn_i + PPN_W'(fetch_idx_q[QUEUE_IDX_W-1:PAGE_CMD_W]),
+        fetch_idx_q[PAGE_CMD_W-1:0],
+        4'b0000
+      };
       req_beats_q <= MEM_RD_BEAT_W'({burst, 1'b0} - 1'b1);
     end
   end
