@@ -46,6 +46,7 @@ module lgn_tbu_utlb
 
   localparam int unsigned IDX_W = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1;
   localparam int unsigned SLOT_IDX_W = (CTX_SLOTS > 1) ? $clog2(CTX_SLOTS) : 1;
+  localparam logic [SLOT_IDX_W:0] SLOT_COUNT = (SLOT_IDX_W + 1)'(CTX_SLOTS);
 
   // sizes the logic supports
   if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_entries_check
@@ -309,8 +310,10 @@ module lgn_tbu_utlb
     // the first used slot from the pointer on
     flush_slot = '0;
     for (int k = CTX_SLOTS - 1; k >= 0; k--) begin
+      logic [  SLOT_IDX_W:0] sum;
       logic [SLOT_IDX_W-1:0] slot;
-      slot = SLOT_IDX_W'((int'(ctx_ptr_q) + k) % CTX_SLOTS);
+      sum  = {1'b0, ctx_ptr_q} + (SLOT_IDX_W + 1)'(k);
+      slot = SLOT_IDX_W'((sum >= SLOT_COUNT) ? sum - SLOT_COUNT : sum);
       if (slot_used[slot]) begin
         flush_slot = '0;
         flush_slot[slot] = 1'b1;
