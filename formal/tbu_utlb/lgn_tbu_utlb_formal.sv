@@ -122,38 +122,34 @@ module lgn_tbu_utlb_formal
   held_t late_held[2];
   logic [PPN_W-1:0] late_page[2];
   logic [1:0] new_page;
-  logic [1:0] new_page_from_hit;
-  lookup_t hit_page_query[2];
-  lookup_t fill_page_query;
+  lookup_t page_query[2];
   logic busy;
 
   lgn_tbu_utlb #(
       .UTLB_ENTRIES(UTLB_ENTRIES),
       .CTX_SLOTS   (CTX_SLOTS)
   ) u_utlb (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .query_i            (query),
-      .hit_o              (hit),
-      .table_held_o       (table_held),
-      .channel_fire_i     (fire_i),
-      .late_fire_o        (late_fire),
-      .late_hit_o         (late_hit),
-      .late_query_o       (late_query),
-      .late_held_o        (late_held),
-      .late_page_o        (late_page),
-      .fill_valid_i       (fill_valid_i),
-      .fill_i             (fill),
-      .fill_filter_i      (fill_filter_i),
-      .fill_access_i      (fill_access_i),
-      .inval_valid_i      (inval_valid_i),
-      .inval_i            (inval),
-      .page_ahead_i       (page_ahead_i),
-      .new_page_o         (new_page),
-      .new_page_from_hit_o(new_page_from_hit),
-      .hit_page_query_o   (hit_page_query),
-      .fill_page_query_o  (fill_page_query),
-      .busy_o             (busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .query_i       (query),
+      .hit_o         (hit),
+      .table_held_o  (table_held),
+      .channel_fire_i(fire_i),
+      .late_fire_o   (late_fire),
+      .late_hit_o    (late_hit),
+      .late_query_o  (late_query),
+      .late_held_o   (late_held),
+      .late_page_o   (late_page),
+      .fill_valid_i  (fill_valid_i),
+      .fill_i        (fill),
+      .fill_filter_i (fill_filter_i),
+      .fill_access_i (fill_access_i),
+      .inval_valid_i (inval_valid_i),
+      .inval_i       (inval),
+      .page_ahead_i  (page_ahead_i),
+      .new_page_o    (new_page),
+      .page_query_o  (page_query),
+      .busy_o        (busy)
   );
 
   // the watched entry as it is written, and whether a marker has covered it

@@ -100,9 +100,7 @@ module lgn_tbu
   lookup_t prefetch_q[2];
   logic [1:0] prefetch_take;
   logic [1:0] new_page;
-  logic [1:0] new_page_from_hit;
-  lookup_t hit_page_query[2];
-  lookup_t fill_page_query;
+  lookup_t page_query[2];
 
   // the registered lookup of AR and AW, one cycle after their handshake
   logic utlb_busy;
@@ -198,27 +196,25 @@ module lgn_tbu
   ) u_utlb (
       .clk_i,
       .rst_ni,
-      .query_i            (query),
-      .hit_o              (hit),
-      .table_held_o       (table_held),
-      .channel_fire_i     (new_fire),
-      .late_fire_o        (late_fire),
-      .late_hit_o         (late_hit),
-      .late_query_o       (late_query),
-      .late_held_o        (late_held),
-      .late_page_o        (late_page),
-      .fill_valid_i       (answer_fill),
-      .fill_i             (fill),
-      .fill_filter_i      (fill_filter),
-      .fill_access_i      (rsp_entry.query.access),
-      .inval_valid_i      (inval),
-      .inval_i            (xreq.rsp.inval),
-      .page_ahead_i       (pf_dist_q),
-      .new_page_o         (new_page),
-      .new_page_from_hit_o(new_page_from_hit),
-      .hit_page_query_o   (hit_page_query),
-      .fill_page_query_o  (fill_page_query),
-      .busy_o             (utlb_busy)
+      .query_i       (query),
+      .hit_o         (hit),
+      .table_held_o  (table_held),
+      .channel_fire_i(new_fire),
+      .late_fire_o   (late_fire),
+      .late_hit_o    (late_hit),
+      .late_query_o  (late_query),
+      .late_held_o   (late_held),
+      .late_page_o   (late_page),
+      .fill_valid_i  (answer_fill),
+      .fill_i        (fill),
+      .fill_filter_i (fill_filter),
+      .fill_access_i (rsp_entry.query.access),
+      .inval_valid_i (inval),
+      .inval_i       (xreq.rsp.inval),
+      .page_ahead_i  (pf_dist_q),
+      .new_page_o    (new_page),
+      .page_query_o  (page_query),
+      .busy_o        (utlb_busy)
   );
 
   logic mb_stalled;
@@ -279,7 +275,7 @@ module lgn_tbu
   always_ff @(posedge clk_i) begin
     for (int ch = 0; ch < 2; ch++) begin
       if (new_page[ch]) begin
-        prefetch_q[ch] <= new_page_from_hit[ch] ? hit_page_query[ch] : fill_page_query;
+        prefetch_q[ch] <= page_query[ch];
       end
     end
   end

@@ -33,12 +33,10 @@ module lgn_tbu_utlb
     input logic   inval_valid_i,
     input inval_t inval_i,
 
-    // a filter moved to a new 4 KiB page, and the page to prefetch, one cycle after the handshake
+    // a filter moved to a new 4 KiB page, and the page to prefetch, two cycles after the handshake
     input  logic    [PF_DIST_W-1:0] page_ahead_i,
     output logic    [          1:0] new_page_o,
-    output logic    [          1:0] new_page_from_hit_o,
-    output lookup_t                 hit_page_query_o   [2],
-    output lookup_t                 fill_page_query_o,
+    output lookup_t                 page_query_o[2],
 
     // a registered lookup or a staged prefetch trigger is pending
     output logic busy_o
@@ -522,25 +520,47 @@ module lgn_tbu_utlb
     end
   end
 
-  assign busy_o = (|late_fire_q) || (|fill_stage_q);
-
+  logic [1:0] page_trigger;
+  logic [1:0] page_source;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       logic same_as_hit;
       same_as_hit = filter_valid_q[ch] && (filter_q[ch].tag == late_query_q[ch].tag);
-      new_page_from_hit_o[ch] = load_from_hit[ch];
-      if (load_from_hit[ch]) begin
-        new_page_o[ch] = !same_as_hit;
-      end else begin
-        new_page_o[ch] = fill_stage_q[ch];
-      end
-      hit_page_query_o[ch].tag = late_query_q[ch].tag;
-      hit_page_query_o[ch].tag.vpn = page_ahead(late_query_q[ch].tag.vpn, page_ahead_i);
-      hit_page_query_o[ch].access = late_query_q[ch].access;
+      page_source[ch] = load_from_hit[ch] || fill_stage_q[ch];
+      page_trigger[ch] = load_from_hit[ch] ? !same_as_hit : fill_stage_q[ch];
     end
-    fill_page_query_o.tag = fill_stage_query_q.tag;
-    fill_page_query_o.tag.vpn = page_ahead(fill_stage_query_q.tag.vpn, page_ahead_i);
-    fill_page_query_o.access = fill_stage_query_q.access;
+  end
+
+  // The page that triggered is registered before the distance is added, so that the add starts
+  // from a flop of its own and not from the registered query, whose fan-out made it too slow.
+  logic [1:0] ahead_valid_q;
+  lookup_t ahead_query_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ahead_valid_q <= '0;
+    end else begin
+      ahead_valid_q <= page_trigger;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (page_source[ch]) begin
+        ahead_query_q[ch] <= load_from_hit[ch] ? late_query_q[ch] : fill_stage_query_q;
+      end
+    end
+  end
+
+  assign busy_o = (|late_fire_q) || (|fill_stage_q) || (|ahead_valid_q);
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      new_page_o[ch] = ahead_valid_q[ch];
+      page_query_o[ch].tag = ahead_query_q[ch].tag;
+      page_query_o[ch].tag.vpn = page_ahead(ahead_query_q[ch].tag.vpn, page_ahead_i);
+      page_query_o[ch].access = ahead_query_q[ch].access;
+    end
   end
 
 endmodule
