@@ -1243,6 +1243,55 @@ module lgn_tbu_tb #(
     central_fixed = 1'b0;
   endtask
 
+  // Every new page of a filter sends one prefetch for the page after it. AR walks pages that the
+  // prefetches fill, so each page after the first is entered by a hit. AW walks pages whose
+  // prefetches fail (D is clear), so each page is entered by a fill.
+  task automatic directed_prefetch_stream(input int unsigned pages);
+    int request_mark;
+    int read_demands;
+    int prefetch_count[logic [VPN_W-1:0]];
+    logic [VPN_W-1:0] read_base;
+    logic [VPN_W-1:0] write_base;
+    central_fixed = 1'b1;
+    ctl.pf_dist = 1;
+    read_base = 52'h9_0200;
+    write_base = 52'h9_0300;
+    request_mark = requests_seen.size();
+    for (int k = 0; k < int'(pages); k++) begin
+      void'(new_txn(1'b0, 0, DID_S1, 0, read_base + 52'(k), 0, 3'b000));
+      void'(new_txn(1'b1, 0, DID_S1, 0, write_base + 52'(k), 0, 3'b000));
+      wait_drain("prefetch stream");
+    end
+
+    read_demands = 0;
+    for (int k = request_mark; k < requests_seen.size(); k++) begin
+      if (requests_seen[k].prefetch) begin
+        if (prefetch_count.exists(requests_seen[k].vpn)) begin
+          prefetch_count[requests_seen[k].vpn]++;
+        end else begin
+          prefetch_count[requests_seen[k].vpn] = 1;
+        end
+      end else if (!requests_seen[k].access.write) begin
+        read_demands++;
+      end
+    end
+    for (int k = 1; k <= int'(pages); k++) begin
+      if (!prefetch_count.exists(read_base + 52'(k)) || (prefetch_count[read_base+52'(k)] != 1))
+        fail($sformatf("read page %0h: not exactly one prefetch", read_base + 52'(k)));
+      if (!prefetch_count.exists(write_base + 52'(k)) || (prefetch_count[write_base+52'(k)] != 1))
+        fail($sformatf("write page %0h: not exactly one prefetch", write_base + 52'(k)));
+    end
+    if (prefetch_count.num() != 2 * pages) begin
+      fail($sformatf(
+           "prefetch stream: %0d pages prefetched, expected %0d", prefetch_count.num(), 2 * pages));
+    end
+    if (read_demands != 1) begin
+      fail($sformatf("prefetch stream: %0d read demand requests, expected 1", read_demands));
+    end
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b0;
+  endtask
+
   // a write held behind a stalled one keeps no translation across a flip, even two of them
   task automatic directed_held_flip(input int unsigned flips_wanted);
     int first;
@@ -1528,6 +1577,7 @@ module lgn_tbu_tb #(
 
     directed_latency();
     directed_prefetch();
+    directed_prefetch_stream(8);
     directed_held_flip(1);
     directed_held_flip(2);
     directed_stall();
