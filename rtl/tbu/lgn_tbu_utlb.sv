@@ -476,20 +476,28 @@ module lgn_tbu_utlb
     end
   end
 
-  // Page number plus a small distance. The upper part plus one is formed from the page number
-  // alone and chosen by the carry of the low part, so that the distance, a configuration input,
-  // only reaches the choice.
+  // Page number plus a small distance. The carry of the low part reaches the upper part through
+  // a prefix tree of ANDs written out as gates, because synthesis built a plain increment as a
+  // chain of one gate a bit, which missed the clock even from a register.
   localparam int unsigned UPPER_W = VPN_W - PF_DIST_W;
 
   function automatic logic [VPN_W-1:0] page_ahead(input logic [VPN_W-1:0] vpn,
                                                   input logic [PF_DIST_W-1:0] distance);
     logic [PF_DIST_W:0] low;
     logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] upper_plus;
-    low = {1'b0, vpn[PF_DIST_W-1:0]} + {1'b0, distance};
+    logic [UPPER_W-1:0] ones;
+    low   = {1'b0, vpn[PF_DIST_W-1:0]} + {1'b0, distance};
     upper = vpn[VPN_W-1:PF_DIST_W];
-    upper_plus = upper + 1'b1;
-    return {low[PF_DIST_W] ? upper_plus : upper, low[PF_DIST_W-1:0]};
+
+    // ones[i] is set while upper[i:0] is all ones
+    ones  = upper;
+    for (int span = 1; span < int'(UPPER_W); span = span * 2) begin
+      for (int i = int'(UPPER_W) - 1; i >= span; i--) begin
+        ones[i] = ones[i] & ones[i-span];
+      end
+    end
+
+    return {upper ^ ({ones[UPPER_W-2:0], 1'b1} & {UPPER_W{low[PF_DIST_W]}}), low[PF_DIST_W-1:0]};
   endfunction
 
   // Prefetch trigger, with the access of the transaction that entered the page: a hit from the
