@@ -136,13 +136,13 @@ a master that stays in one page costs no micro-TLB compare at all. When
 the filter moves to a new page it sends a prefetch for the page one or
 two pages ahead, whose answer fills the micro-TLB before the master
 gets there. The page that entered the filter is registered first, and
-the distance is added to that copy in the next cycle, because the
-registered lookup fans out too widely to carry the add as well. The
-prefetch is therefore offered to the table's lookup port three cycles
-after the handshake of a hit that enters a new page, or three cycles
-after the answer of a miss that does. Table lookups go ahead of it, and
-a later new page of the same channel replaces a prefetch that is still
-waiting.
+the distance is added to that copy in the next cycle, so that no add
+follows the registered lookup in its own cycle. The carry into the
+upper page bits is formed by a prefix tree of AND gates. The prefetch
+is offered to the table's lookup port three cycles after the handshake
+of a hit that enters a new page, or three cycles after the answer of a
+miss that does. Table lookups go ahead of it, and a later new page of
+the same channel replaces a prefetch that is still waiting.
 
 A miss, a transaction that has to wait for its turn, and a prefetch
 each take one of 16 miss-buffer entries, shared by both channels. A miss
