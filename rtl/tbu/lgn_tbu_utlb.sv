@@ -33,12 +33,10 @@ module lgn_tbu_utlb
     input logic   inval_valid_i,
     input inval_t inval_i,
 
-    // a filter moved to a new 4 KiB page, and the page to prefetch, one cycle after the handshake
+    // a filter moved to a new 4 KiB page, and the page to prefetch, two cycles after the handshake
     input  logic    [PF_DIST_W-1:0] page_ahead_i,
     output logic    [          1:0] new_page_o,
-    output logic    [          1:0] new_page_from_hit_o,
-    output lookup_t                 hit_page_query_o   [2],
-    output lookup_t                 fill_page_query_o,
+    output lookup_t                 page_query_o[2],
 
     // a registered lookup or a staged prefetch trigger is pending
     output logic busy_o
@@ -46,6 +44,7 @@ module lgn_tbu_utlb
 
   localparam int unsigned IDX_W = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1;
   localparam int unsigned SLOT_IDX_W = (CTX_SLOTS > 1) ? $clog2(CTX_SLOTS) : 1;
+  localparam logic [SLOT_IDX_W:0] SLOT_COUNT = (SLOT_IDX_W + 1)'(CTX_SLOTS);
 
   // sizes the logic supports
   if ((UTLB_ENTRIES < 2) || (UTLB_ENTRIES > lgn_pkg::UTLB_ENTRIES)) begin : g_entries_check
@@ -309,8 +308,10 @@ module lgn_tbu_utlb
     // the first used slot from the pointer on
     flush_slot = '0;
     for (int k = CTX_SLOTS - 1; k >= 0; k--) begin
+      logic [  SLOT_IDX_W:0] sum;
       logic [SLOT_IDX_W-1:0] slot;
-      slot = SLOT_IDX_W'((int'(ctx_ptr_q) + k) % CTX_SLOTS);
+      sum  = {1'b0, ctx_ptr_q} + (SLOT_IDX_W + 1)'(k);
+      slot = SLOT_IDX_W'((sum >= SLOT_COUNT) ? sum - SLOT_COUNT : sum);
       if (slot_used[slot]) begin
         flush_slot = '0;
         flush_slot[slot] = 1'b1;
@@ -475,20 +476,28 @@ module lgn_tbu_utlb
     end
   end
 
-  // Page number plus a small distance. The upper part plus one is formed from the page number
-  // alone and chosen by the carry of the low part, so that the distance, a configuration input,
-  // only reaches the choice.
+  // Page number plus a small distance. The carry of the low part reaches the upper part through
+  // a prefix tree of ANDs written out as gates, because synthesis built a plain increment as a
+  // chain of one gate a bit, which missed the clock even from a register.
   localparam int unsigned UPPER_W = VPN_W - PF_DIST_W;
 
   function automatic logic [VPN_W-1:0] page_ahead(input logic [VPN_W-1:0] vpn,
                                                   input logic [PF_DIST_W-1:0] distance);
     logic [PF_DIST_W:0] low;
     logic [UPPER_W-1:0] upper;
-    logic [UPPER_W-1:0] upper_plus;
-    low = {1'b0, vpn[PF_DIST_W-1:0]} + {1'b0, distance};
+    logic [UPPER_W-1:0] ones;
+    low   = {1'b0, vpn[PF_DIST_W-1:0]} + {1'b0, distance};
     upper = vpn[VPN_W-1:PF_DIST_W];
-    upper_plus = upper + 1'b1;
-    return {low[PF_DIST_W] ? upper_plus : upper, low[PF_DIST_W-1:0]};
+
+    // ones[i] is set while upper[i:0] is all ones
+    ones  = upper;
+    for (int span = 1; span < int'(UPPER_W); span = span * 2) begin
+      for (int i = int'(UPPER_W) - 1; i >= span; i--) begin
+        ones[i] = ones[i] & ones[i-span];
+      end
+    end
+
+    return {upper ^ ({ones[UPPER_W-2:0], 1'b1} & {UPPER_W{low[PF_DIST_W]}}), low[PF_DIST_W-1:0]};
   endfunction
 
   // Prefetch trigger, with the access of the transaction that entered the page: a hit from the
@@ -519,25 +528,47 @@ module lgn_tbu_utlb
     end
   end
 
-  assign busy_o = (|late_fire_q) || (|fill_stage_q);
-
+  logic [1:0] page_trigger;
+  logic [1:0] page_source;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       logic same_as_hit;
       same_as_hit = filter_valid_q[ch] && (filter_q[ch].tag == late_query_q[ch].tag);
-      new_page_from_hit_o[ch] = load_from_hit[ch];
-      if (load_from_hit[ch]) begin
-        new_page_o[ch] = !same_as_hit;
-      end else begin
-        new_page_o[ch] = fill_stage_q[ch];
-      end
-      hit_page_query_o[ch].tag = late_query_q[ch].tag;
-      hit_page_query_o[ch].tag.vpn = page_ahead(late_query_q[ch].tag.vpn, page_ahead_i);
-      hit_page_query_o[ch].access = late_query_q[ch].access;
+      page_source[ch] = load_from_hit[ch] || fill_stage_q[ch];
+      page_trigger[ch] = load_from_hit[ch] ? !same_as_hit : fill_stage_q[ch];
     end
-    fill_page_query_o.tag = fill_stage_query_q.tag;
-    fill_page_query_o.tag.vpn = page_ahead(fill_stage_query_q.tag.vpn, page_ahead_i);
-    fill_page_query_o.access = fill_stage_query_q.access;
+  end
+
+  // The page that triggered is registered before the distance is added, so that the add starts
+  // from a flop of its own and not from the registered query, whose fan-out made it too slow.
+  logic [1:0] ahead_valid_q;
+  lookup_t ahead_query_q[2];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ahead_valid_q <= '0;
+    end else begin
+      ahead_valid_q <= page_trigger;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (page_source[ch]) begin
+        ahead_query_q[ch] <= load_from_hit[ch] ? late_query_q[ch] : fill_stage_query_q;
+      end
+    end
+  end
+
+  assign busy_o = (|late_fire_q) || (|fill_stage_q) || (|ahead_valid_q);
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      new_page_o[ch] = ahead_valid_q[ch];
+      page_query_o[ch].tag = ahead_query_q[ch].tag;
+      page_query_o[ch].tag.vpn = page_ahead(ahead_query_q[ch].tag.vpn, page_ahead_i);
+      page_query_o[ch].access = ahead_query_q[ch].access;
+    end
   end
 
 endmodule
