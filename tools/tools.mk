@@ -14,7 +14,8 @@ SYNTH_LIBS = \
   $(ASAP7_LIB)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIB)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIB)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-  $(ASAP7_LIB)/fakeram_256x128.lib
+  $(ASAP7_LIB)/fakeram_256x128.lib \
+  $(ASAP7_LIB)/fakeregfile_64x64.lib
 
 # elab: gatesyn lint with the chip rules, at the shipped sizes and at REDUCED_PARAMS of the Makefile
 ELAB_RECORD = $(BUILD)/elab/run.json
@@ -69,6 +70,7 @@ define GATESIM_CMD
 @{ echo "-nospecify"; \
   for model in $(ASAP7_CELL_MODELS); do echo "-v $$model"; done; \
   echo "dv/gatesim/fakeram_256x128.sv"; \
+  echo "dv/gatesim/fakeregfile_64x64.sv"; \
   echo "$(GATESIM_NETLIST)"; } > $(GATESIM_DIR)/netlist.f
 @{ printf '%s\n' "[gate_top_basic]" "kind = cocotb" "toplevel = $(TOP)" \
     "filelist = $(GATESIM_DIR)/netlist.f" "module = test_top_basic" \
