@@ -51,17 +51,27 @@ module lgn_ptw_queue
   walk_req_t read_data;
 
   if (WALK_QUEUE_DEPTH * PAYLOAD_W > FLOP_BITS_MAX) begin : g_ram
-    localparam int unsigned LANE_W = 128;
+    // the last entry is kept in flops, so that the others fill register files of 64 rows
+    localparam int unsigned LANE_W = 64;
     localparam int unsigned LANES = (PAYLOAD_W + LANE_W - 1) / LANE_W;
-    localparam int unsigned RAM_DEPTH = 256;
+    localparam int unsigned RAM_DEPTH = WALK_QUEUE_DEPTH - 1;
     localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+    localparam logic [PTR_W-1:0] LAST = PTR_W'(WALK_QUEUE_DEPTH - 1);
 
-    logic [LANES*LANE_W-1:0] ram_wdata;
-    logic [LANES*LANE_W-1:0] ram_rdata;
-    logic [  RAM_ADDR_W-1:0] ram_addr;
+    logic      [LANES*LANE_W-1:0] ram_wdata;
+    logic      [LANES*LANE_W-1:0] ram_rdata;
+    logic      [  RAM_ADDR_W-1:0] ram_addr;
+    logic                         ram_enable;
+    logic                         write_last;
+    logic                         read_last;
+    logic                         last_pending;
+    walk_req_t                    last_entry;
 
-    assign ram_wdata = (LANES * LANE_W)'(push_data_i);
-    assign ram_addr  = write ? RAM_ADDR_W'(write_ptr) : RAM_ADDR_W'(read_ptr);
+    assign write_last = write_ptr == LAST;
+    assign read_last  = read_ptr == LAST;
+    assign ram_wdata  = (LANES * LANE_W)'(push_data_i);
+    assign ram_addr   = write ? RAM_ADDR_W'(write_ptr) : RAM_ADDR_W'(read_ptr);
+    assign ram_enable = (write && !write_last) || (read && !read_last);
 
     for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
       lgn_sram_sp #(
@@ -69,7 +79,7 @@ module lgn_ptw_queue
           .WIDTH(LANE_W)
       ) u_ram (
           .clk_i  (clk_i),
-          .ce_i   (write || read),
+          .ce_i   (ram_enable),
           .we_i   (write),
           .addr_i (ram_addr),
           .wdata_i(ram_wdata[lane*LANE_W+:LANE_W]),
@@ -77,7 +87,22 @@ module lgn_ptw_queue
       );
     end
 
-    assign read_data = ram_rdata[PAYLOAD_W-1:0];
+    // last entry
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        last_pending <= 1'b0;
+      end else begin
+        last_pending <= read && read_last;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (write && write_last) begin
+        last_entry <= push_data_i;
+      end
+    end
+
+    assign read_data = last_pending ? last_entry : ram_rdata[PAYLOAD_W-1:0];
 
     logic unused_lane_bits;
     assign unused_lane_bits = ^ram_rdata[LANES*LANE_W-1:PAYLOAD_W];
@@ -98,6 +123,18 @@ module lgn_ptw_queue
   function automatic logic [PTR_W-1:0] advance(input logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(WALK_QUEUE_DEPTH - 1)) ? '0 : ptr + 1'b1;
   endfunction
+
+  // a compare per entry, because a pointer index could pass the end of the flags
+  logic read_flag;
+
+  always_comb begin
+    read_flag = 1'b0;
+    for (int i = 0; i < WALK_QUEUE_DEPTH; i++) begin
+      if (read_ptr == PTR_W'(i)) begin
+        read_flag = stale_flags[i];
+      end
+    end
+  end
 
   logic [COUNT_W-1:0] count_next;
 
@@ -122,8 +159,7 @@ module lgn_ptw_queue
       if (inval_i) begin
         stale_count <= count_next;
       end else begin
-        stale_count <= stale_count + COUNT_W'(write && push_stale) -
-            COUNT_W'(read && stale_flags[read_ptr]);
+        stale_count <= stale_count + COUNT_W'(write && push_stale) - COUNT_W'(read && read_flag);
       end
       read_pending <= read;
       if (bypass || read_pending) begin
@@ -138,10 +174,14 @@ module lgn_ptw_queue
     if (inval_i) begin
       stale_flags <= '1;
     end else if (write) begin
-      stale_flags[write_ptr] <= push_stale;
+      for (int i = 0; i < WALK_QUEUE_DEPTH; i++) begin
+        if (write_ptr == PTR_W'(i)) begin
+          stale_flags[i] <= push_stale;
+        end
+      end
     end
     if (read) begin
-      read_stale <= stale_flags[read_ptr] || inval_i;
+      read_stale <= read_flag || inval_i;
     end else if (inval_i) begin
       read_stale <= 1'b1;
     end
