@@ -1879,7 +1879,12 @@ transaction that asked for it and the transactions waiting on the same
 miss-buffer entry. A stale answer never fills the micro-TLB or a
 same-page filter, a stale walk fills neither the main TLB nor the walk
 cache, and a stale directory walk does not fill the context cache. No
-fresh request attaches to the walk of a stale request.
+fresh request attaches to the walk of a stale request. A request that
+is stale when its second probe hits does not move the size predictor,
+and a stale walk sets no sticky size bit, because the context-cache
+entry that the request names may since have been cleared and loaded for
+another context (as after a directory walk that an invalidation
+stopped).
 
 A request parked on a context miss waits for a directory walk of its
 device ID and process ID. When that walk completes, the request is

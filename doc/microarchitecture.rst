@@ -210,7 +210,8 @@ an entry of that size since its context entry was loaded, and a size
 that was never filled is not probed unless some way of the array is
 pinned, so that a pinned entry is found by a context loaded after it was
 pinned. A miss on the first size probes
-the other in the next free slot, and a hit there updates the predictor.
+the other in the next free slot, and a hit there updates the predictor
+unless the request is stale.
 The superpage array is compared in parallel with the first probe.
 
 Lookups and second probes take the SRAMs before fills. Fills are blind

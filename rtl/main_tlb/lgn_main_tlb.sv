@@ -639,7 +639,8 @@ module lgn_main_tlb
   logic pred_valid_q;
   pred_update_t pred_q;
 
-  assign guess_new = hit && s4_second_q;
+  // a stale request may name an entry since loaded for another context, so its hit moves nothing
+  assign guess_new = hit && s4_second_q && !s4_op_q.stale;
   assign guess.idx = s4_op_q.pred.idx;
   assign guess.first_2m = (s4_size_q == PAGE_2M);
   // a dropped fill still sets its size's bit, because the walk after its next miss fills the page

@@ -1405,6 +1405,34 @@ module lgn_main_tlb_tb #(
     walker_on = 1;
   endtask
 
+  // a stale request may carry the index of a context-cache entry since loaded for another
+  // context, so neither its second-probe hit nor its walk may touch that entry's bits
+  task automatic test_stale_predictor();
+    pipe_op_t op;
+    ctx_state_t other;
+    int guesses_before;
+    lookup(0, vpn_at(2, 'h0_0500), EXPECT_MISS);
+    wait_idle();
+    other = ctx[1];
+    guesses_before = guesses_seen;
+    pred_override = 'b011;
+    op = make_lookup(0, vpn_at(2, 'h0_0501), acc());
+    op.stale = 1'b1;
+    op.pred.idx = CTX_IDX_W'(1);
+    send(op, EXPECT_HIT);
+    op = make_lookup(0, vpn_at(0, 'h0_0502), acc());
+    op.stale = 1'b1;
+    op.pred.idx = CTX_IDX_W'(1);
+    send(op, EXPECT_MISS);
+    wait_idle();
+    pred_override = -1;
+    if (guesses_seen != guesses_before) fail("a stale second-probe hit moved a predictor");
+    if (ctx[1].first_2m != other.first_2m || ctx[1].seen_4k != other.seen_4k ||
+        ctx[1].seen_2m != other.seen_2m) begin
+      fail("a stale request changed the predictor or sticky bits of another context");
+    end
+  endtask
+
   // fills at the walker's highest rate, one a cycle, meet lookups and a scan that keep the array
   // busy. A fill may be dropped when the queue is full, at most one in each four cycles, since the
   // array then serves a fill in every cycle but the one of a due scan step. The first fill that
@@ -1569,6 +1597,9 @@ module lgn_main_tlb_tb #(
     do_reset();
     test_guesses_beside_fills();
     check_counts("predictor moves beside fills");
+    do_reset();
+    test_stale_predictor();
+    check_counts("stale predictor index");
     do_reset();
     test_fill_burst();
     check_counts("fill bursts");
