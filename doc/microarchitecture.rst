@@ -71,8 +71,9 @@ Units
    * - ``lgn_ptw``
      - Eight concurrent walks, merging, A/D updates, fault
        classification.
-     - 8 walk slots, 65-entry request queue whose payload is held in two
-       256 x 128 single-port macros, with its stale flags in flops.
+     - 8 walk slots, 65-entry request queue whose payload is held in
+       four 64 x 64 register-file macros and one entry of flops, with its
+       stale flags in flops.
    * - ``lgn_cmdq``
      - Fetches the command ring, issues invalidations, pins and resumes,
        and sequences SYNC with its MSI.
@@ -296,9 +297,14 @@ from 2.
 WALK_SLOTS and WALK_QUEUE_DEPTH can be reduced below their package
 values for layout and proofs, never raised, and both are at least 2.
 Every request past the main TLB must fit in the queue, because it has
-no ready signal. A queue of up to 1,024 payload bits is held in flops,
-and a larger one in the RAM macros. CTX_ENTRIES and CTX_MB_DEPTH of the
-context cache are reduced in the same way, each from 2.
+no ready signal. CTX_ENTRIES and CTX_MB_DEPTH of the context cache are
+reduced in the same way, each from 2.
+
+A walker queue of up to 1,024 payload bits is held in flops. A larger
+one keeps its last entry in flops and the others in 64-bit lanes of
+single-port RAM through the RAM wrapper, which maps a lane of up to 64
+rows onto a 64 x 64 register-file macro used with one address. The
+shipped queue of 65 entries of 218 bits takes four such macros.
 
 A guest-page fault keeps its whole guest page in the walk slot (52
 bits), so the record holds the address beyond the range of the stage-2
