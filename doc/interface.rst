@@ -1502,6 +1502,17 @@ of stage-1 table pages, then the stage-1 leaf (whose update is a write
 at stage 2, so the stage-2 leaf of its table page needs W=1 and D=1),
 then the stage-2 leaf of the final GPA.
 
+A walk counts its table reads in passes, and each pass issues at most
+24 reads. The first pass begins when the walk starts. A new pass begins
+each time an update starts the stage-2 translation of a stage-1 table
+page (the page of a stage-1 table whose stage-2 leaf lacks A, or the
+page of the stage-1 leaf before the leaf's own update), and each time an
+AtomicCompare is answered. An AtomicCompare is not a read. After a
+failed AtomicCompare the walk restarts from the PTE that changed, and
+the re-read of that PTE and every read below it count in the pass that
+the answer began. The block does not bound the number of restarts,
+because software can change the PTE again before each compare.
+
 Fault precedence
 ~~~~~~~~~~~~~~~~
 

@@ -190,8 +190,8 @@ module lgn_ptw_formal
     assert property (@(posedge clk_i) !initialized || update_kept);
   end
 
-  // the most reads a walk can still make before its first accessed/dirty step, the one
-  // already issued from a read state not included
+  // the most reads a pass of a walk can still make, the one already issued from a read state
+  // not included
   function automatic int unsigned budget(input walk_slot_t slot);
     int unsigned table_reads;
     table_reads = (slot.s2_purpose == S2_TABLE) ? 5 * slot.s1_level + 5 : 0;
@@ -206,48 +206,44 @@ module lgn_ptw_formal
     endcase
   endfunction
 
-  function automatic logic in_ad_step(input walk_slot_t slot);
-    return slot.state inside {WS_UPDATE, WS_UPDATE_WAIT} ||
-        (slot.state inside {WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT, WS_S2_READ, WS_S2_READ_WAIT} &&
-         slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE});
+  // an accessed/dirty step that translates a table page at stage 2 begins a pass
+  function automatic logic ad_lookup(input walk_slot_t slot);
+    return slot.state == WS_S2_LOOKUP && slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE};
   endfunction
 
-  // slot ownership, reads and accessed/dirty steps of each walk
+  // slot ownership and the reads of each pass
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] retire;
-  logic [SLOTS-1:0] ad_seen;
   logic [SLOTS-1:0][READ_COUNT_W-1:0] reads;
+  logic [SLOTS-1:0][READ_COUNT_W-1:0] pass_reads;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic start;
     logic read;
-    logic ad;
+    logic answered;
+    logic fresh;
 
     assign start = u_dut.allocate && u_dut.free_one[i];
     assign read = u_dut.read_load && u_dut.read_grant[i];
     assign retire[i] = u_dut.respond_load && u_dut.respond_grant[i] && u_dut.respond_last;
-    assign ad = ad_seen[i] || in_ad_step(slots[i]);
+    assign answered = u_dut.updated_valid && u_dut.updated_slot == MEM_TAG_W'(i);
+    assign fresh = ad_lookup(slots[i]);
+    assign pass_reads[i] = fresh ? '0 : reads[i];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        owned[i]   <= 1'b0;
-        ad_seen[i] <= 1'b0;
-        reads[i]   <= '0;
+        owned[i] <= 1'b0;
+        reads[i] <= '0;
       end else begin
         if (start) begin
-          owned[i]   <= 1'b1;
-          ad_seen[i] <= 1'b0;
-          reads[i]   <= '0;
-        end else begin
-          if (retire[i]) begin
-            owned[i] <= 1'b0;
-          end
-          if (ad) begin
-            ad_seen[i] <= 1'b1;
-          end
-          if (read && reads[i] != '1) begin
-            reads[i] <= reads[i] + 1'b1;
-          end
+          owned[i] <= 1'b1;
+        end else if (retire[i]) begin
+          owned[i] <= 1'b0;
+        end
+        if (start || answered || fresh) begin
+          reads[i] <= '0;
+        end else if (read && reads[i] != '1) begin
+          reads[i] <= reads[i] + 1'b1;
         end
       end
     end
@@ -281,10 +277,10 @@ module lgn_ptw_formal
     assert property (@(posedge clk_i) !initialized || !retire[i] ||
         (!read_owed[i] && !lookup_owed[i] && !update_owed[i]));
 
-    // reads made plus the most still to come stay within 24 until the first accessed/dirty step
+    // reads made plus the most still to come stay within 24 in every pass
     a_read_bound :
-    assert property (@(posedge clk_i) !initialized || !owned[i] || ad ||
-        int'(reads[i]) + int'(budget(
+    assert property (@(posedge clk_i) !initialized || !owned[i] ||
+        int'(pass_reads[i]) + int'(budget(
         slots[i]
     )) <= int'(WALK_MAX_READS));
   end

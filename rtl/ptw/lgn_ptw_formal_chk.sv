@@ -78,8 +78,8 @@ module lgn_ptw_formal_chk
         next.state <= WS_RESPOND;
   endfunction
 
-  // the most reads a walk can still make before its first accessed/dirty step, the one
-  // already issued from a read state not included
+  // the most reads a pass of a walk can still make, the one already issued from a read state
+  // not included
   function automatic int budget(input walk_slot_t slot);
     int table_reads;
     table_reads = (slot.s2_purpose == S2_TABLE) ? 5 * int'(slot.s1_level) + 5 : 0;
@@ -94,10 +94,9 @@ module lgn_ptw_formal_chk
     endcase
   endfunction
 
-  function automatic logic in_ad_step(input walk_slot_t slot);
-    return slot.state inside {WS_UPDATE, WS_UPDATE_WAIT} ||
-        (slot.state inside {WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT, WS_S2_READ, WS_S2_READ_WAIT} &&
-         slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE});
+  // an accessed/dirty step that translates a table page at stage 2 begins a pass
+  function automatic logic ad_lookup(input walk_slot_t slot);
+    return slot.state == WS_S2_LOOKUP && slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE};
   endfunction
 
   // the proofs assume one answer for each read, lookup and update
@@ -105,7 +104,6 @@ module lgn_ptw_formal_chk
   logic [WALK_SLOTS-1:0] lookup_owed;
   logic [WALK_SLOTS-1:0] update_owed;
   logic [WALK_SLOTS-1:0] owned;
-  logic [WALK_SLOTS-1:0] ad_seen;
   int                    reads       [WALK_SLOTS];
 
   for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_slot
@@ -113,13 +111,17 @@ module lgn_ptw_formal_chk
     logic read;
     logic retire;
     logic load;
-    logic ad;
+    logic answered;
+    logic fresh;
+    int   pass_reads;
 
     assign start = allocate && free_one[i];
     assign read = rd_valid && rd_ready && rd_tag == MEM_TAG_W'(i);
     assign retire = respond_load && respond_grant[i] && respond_last;
     assign load = read_load && read_grant[i];
-    assign ad = ad_seen[i] || in_ad_step(slot_q[i]);
+    assign answered = updated_valid && updated_slot == MEM_TAG_W'(i);
+    assign fresh = ad_lookup(slot_q[i]);
+    assign pass_reads = fresh ? 0 : reads[i];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -127,7 +129,6 @@ module lgn_ptw_formal_chk
         lookup_owed[i] <= 1'b0;
         update_owed[i] <= 1'b0;
         owned[i] <= 1'b0;
-        ad_seen[i] <= 1'b0;
         reads[i] <= 0;
       end else begin
         if (read) begin
@@ -146,19 +147,14 @@ module lgn_ptw_formal_chk
           update_owed[i] <= 1'b0;
         end
         if (start) begin
-          owned[i]   <= 1'b1;
-          ad_seen[i] <= 1'b0;
-          reads[i]   <= 0;
-        end else begin
-          if (retire) begin
-            owned[i] <= 1'b0;
-          end
-          if (ad) begin
-            ad_seen[i] <= 1'b1;
-          end
-          if (load) begin
-            reads[i] <= reads[i] + 1;
-          end
+          owned[i] <= 1'b1;
+        end else if (retire) begin
+          owned[i] <= 1'b0;
+        end
+        if (start || answered || fresh) begin
+          reads[i] <= 0;
+        end else if (load) begin
+          reads[i] <= reads[i] + 1;
         end
       end
     end
@@ -193,10 +189,10 @@ module lgn_ptw_formal_chk
     assert property (retire |-> !read_owed[i] && !lookup_owed[i] && !update_owed[i])
     else $error("walk slot %0d retired with a read, lookup or update outstanding", i);
 
-    // reads made plus the most still to come stay within 24 until the first accessed/dirty step
+    // reads made plus the most still to come stay within 24 in every pass
     a_read_bound :
-    assert property (owned[i] && !ad |-> reads[i] + budget(slot_q[i]) <= int'(WALK_MAX_READS))
-    else $error("walk in slot %0d may read more than %0d entries", i, WALK_MAX_READS);
+    assert property (owned[i] |-> pass_reads + budget(slot_q[i]) <= int'(WALK_MAX_READS))
+    else $error("walk in slot %0d may read more than %0d entries in one pass", i, WALK_MAX_READS);
   end
 
   a_rd_rsp_owed :
