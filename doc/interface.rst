@@ -1502,6 +1502,17 @@ of stage-1 table pages, then the stage-1 leaf (whose update is a write
 at stage 2, so the stage-2 leaf of its table page needs W=1 and D=1),
 then the stage-2 leaf of the final GPA.
 
+A walk counts its table reads in passes, and each pass issues at most
+24 reads. The first pass begins when the walk starts. A new pass begins
+each time an update starts the stage-2 translation of a stage-1 table
+page (the page of a stage-1 table whose stage-2 leaf lacks A, or the
+page of the stage-1 leaf before the leaf's own update), and each time an
+AtomicCompare is answered. An AtomicCompare is not a read. After a
+failed AtomicCompare the walk restarts from the PTE that changed, and
+the re-read of that PTE and every read below it count in the pass that
+the answer began. The block does not bound the number of restarts,
+because software can change the PTE again before each compare.
+
 Fault precedence
 ~~~~~~~~~~~~~~~~
 
@@ -1879,7 +1890,12 @@ transaction that asked for it and the transactions waiting on the same
 miss-buffer entry. A stale answer never fills the micro-TLB or a
 same-page filter, a stale walk fills neither the main TLB nor the walk
 cache, and a stale directory walk does not fill the context cache. No
-fresh request attaches to the walk of a stale request.
+fresh request attaches to the walk of a stale request. A request that
+is stale when its second probe hits does not move the size predictor,
+and a stale walk sets no sticky size bit, because the context-cache
+entry that the request names may since have been cleared and loaded for
+another context (as after a directory walk that an invalidation
+stopped).
 
 A request parked on a context miss waits for a directory walk of its
 device ID and process ID. When that walk completes, the request is
