@@ -99,23 +99,36 @@ module lgn_main_tlb_ind_tb;
   int unsigned last_marker_cycle = 0;
   int unsigned credits_expected[NUM_PORTS];
   int unsigned credits_seen[NUM_PORTS];
-  int unsigned seen_4k_fills[NUM_CTX];
-  int unsigned seen_2m_fills[NUM_CTX];
   int unsigned seen_4k_updates[NUM_CTX];
   int unsigned seen_2m_updates[NUM_CTX];
-  int unsigned second_probe_hits = 0;
+  int unsigned first_updates = 0;
+
+  // update port: second-probe hits, seen predictor updates and the fills behind sticky updates
   typedef struct {
+    int unsigned seq;
     int unsigned idx;
     bit          first_2m;
-    int unsigned first_cycle;
-    int unsigned last_cycle;
-    int unsigned seq;
+    int unsigned hit_first;
+    int unsigned hit_last;
     bit          optional;
-  } first_event_t;
-  first_event_t first_expected[$];
-  first_event_t first_seen[$];
-  int unsigned pred_cycles[$];
-  int unsigned first_updates = 0;
+    bit          stale;
+  } probe_hit_t;
+  typedef struct {
+    int unsigned cycle;
+    int unsigned idx;
+    bit          first_2m;
+  } pred_seen_t;
+  probe_hit_t probe_hits[$];
+  pred_seen_t pred_seen[$];
+  int unsigned sticky_fill_idx[int unsigned];
+  bit sticky_due = 1'b0;
+  pred_update_t sticky_want;
+
+  // response path, for the cycle in which a response left the compare stage
+  bit rsp_held = 1'b0;
+  bit rsp_path_empty = 1'b1;
+  int unsigned rsp_first = 0;
+  bit rsp_first_exact = 1'b0;
   int unsigned sram_reads = 0;
   int unsigned lookups_seen = 0;
   int unsigned hits_seen = 0;
@@ -124,7 +137,12 @@ module lgn_main_tlb_ind_tb;
   int unsigned stat_invals = 0;
   int unsigned stat_fills = 0;
   int unsigned stat_pins = 0;
-  int unsigned stat_late_updates = 0;
+  int unsigned stat_held_updates = 0;
+  int unsigned stat_queued_updates = 0;
+  int unsigned stat_merged_updates = 0;
+  int unsigned stat_pred_updates = 0;
+  int unsigned stat_loose_hits = 0;
+  int unsigned stat_optional_hits = 0;
 
   // stimulus knobs
   int unsigned op_gap_pct = 0;
@@ -394,7 +412,8 @@ module lgn_main_tlb_ind_tb;
     which = pick(3);
     case (which)
       0: return TAG_VPN_W'(32'h0001_0000 + $urandom_range(63) + 512 * $urandom_range(3));
-      1: return TAG_VPN_W'(32'h0040_0000 + 512 * $urandom_range(15) + $urandom_range(511));
+      // offsets from 16 keep the 4 KiB and 2 MiB set indices apart
+      1: return TAG_VPN_W'(32'h0040_0000 + 512 * $urandom_range(15) + $urandom_range(16, 511));
       2: return TAG_VPN_W'(32'h0100_0000 + (1 << 18) * $urandom_range(11) + $urandom_range(4095));
       default: return TAG_VPN_W'((64'h1000_0000 << $urandom_range(1)) + $urandom_range(99999));
     endcase
@@ -417,8 +436,6 @@ module lgn_main_tlb_ind_tb;
     entries.push_back(m);
     fill_total++;
     stat_fills++;
-    if (f.entry.size == PAGE_4K) seen_4k_fills[f.ctx_idx]++;
-    if (f.entry.size == PAGE_2M) seen_2m_fills[f.ctx_idx]++;
   endfunction
 
   function automatic void model_inval(inval_t iv);
@@ -443,23 +460,157 @@ module lgn_main_tlb_ind_tb;
     inval_out_count = 0;
     marker_count = 0;
     inval_done_count = 0;
-    second_probe_hits = 0;
     first_updates = 0;
-    first_expected.delete();
-    first_seen.delete();
-    pred_cycles.delete();
+    probe_hits.delete();
+    pred_seen.delete();
+    sticky_fill_idx.delete();
+    sticky_due = 1'b0;
+    rsp_held = 1'b0;
+    rsp_path_empty = 1'b1;
     foreach (credits_expected[p]) begin
       credits_expected[p] = 0;
       credits_seen[p] = 0;
     end
     foreach (pred_state[i]) begin
       pred_state[i] = '0;
-      seen_4k_fills[i] = 0;
-      seen_2m_fills[i] = 0;
       seen_4k_updates[i] = 0;
       seen_2m_updates[i] = 0;
     end
   endfunction
+
+  // second-probe hits and the predictor queue
+  function automatic void record_probe_hit(op_record_t r);
+    probe_hit_t h;
+    bit first_seen = r.op.pred.first_2m ? r.op.pred.seen_2m : r.op.pred.seen_4k;
+    h.seq = r.seq;
+    h.idx = r.op.pred.idx;
+    h.first_2m = (r.rsp.entry.size == PAGE_2M);
+    h.hit_last = rsp_first;
+    h.hit_first = rsp_first_exact ? rsp_first : r.accept + 3;
+    if (h.hit_first > h.hit_last) h.hit_first = h.hit_last;
+    // an unseen predicted size is probed only while some way is pinned, which the model does not track to the cycle
+    h.optional = !first_seen;
+
+    // aliasing set indices put both sizes in the first probe's set
+    if (sets_alias(r.op.req.req.vpn[TAG_VPN_W-1:0])) begin
+      if (!rsp_first_exact) h.optional = 1;
+      else if (rsp_first < r.accept + 3) return;
+    end
+
+    h.stale = r.op.stale;
+    foreach (invals[i]) begin
+      if (invals[i].seq < r.seq) continue;
+      if (invals[i].accept < h.hit_first) h.stale = 1;
+      else if (invals[i].accept <= h.hit_last) h.optional = 1;
+    end
+    if (!rsp_first_exact) stat_loose_hits++;
+    probe_hits.push_back(h);
+  endfunction
+
+  function automatic bit update_held(longint slot, int unsigned idx);
+    if (slot < 0) return 0;
+    return sticky_fill_idx.exists(int'(slot)) && sticky_fill_idx[int'(slot)] != idx;
+  endfunction
+
+  function automatic longint first_free_slot(longint from, int unsigned idx);
+    longint slot = from;
+    while (update_held(slot, idx)) slot++;
+    return slot;
+  endfunction
+
+  // whether some hit cycle in the hit's range, behind an update that left in slot ahead, leaves in slot leave
+  function automatic bit update_fits(probe_hit_t h, longint ahead, longint leave);
+    longint hit_first = h.hit_first;
+    longint hit_last = h.hit_last;
+    longint start_first = (hit_first > ahead + 1) ? hit_first : ahead + 1;
+    longint start_last = (hit_last > ahead + 1) ? hit_last : ahead + 1;
+    longint free_slot = leave - 1;
+    if (leave <= ahead || leave < hit_first || update_held(leave, h.idx)) return 0;
+    while (free_slot >= start_first && update_held(free_slot, h.idx)) free_slot--;
+    if (start_last > leave) start_last = leave;
+    return ((free_slot + 1 > start_first) ? free_slot + 1 : start_first) <= start_last;
+  endfunction
+
+  // slots are cycles in which an update leaves the queue, and it is on pred_out one cycle later
+  task automatic check_updates(string name, int unsigned cut_cycle);
+    int next = 0;
+    longint ahead = -1;
+    longint ahead_before = -1;
+    foreach (probe_hits[i]) begin
+      probe_hit_t h = probe_hits[i];
+      longint start = (longint'(h.hit_first) > ahead + 1) ? h.hit_first : ahead + 1;
+      bit fits;
+
+      // an update that leaves before this hit could have joined the queue belongs to no hit
+      while (next < pred_seen.size() && longint'(pred_seen[next].cycle) - 1 < start) begin
+        fail($sformatf("%s: predictor update %p without a second-probe hit", name, pred_seen[next]
+             ));
+        next++;
+      end
+
+      fits = next < pred_seen.size() && pred_seen[next].idx == h.idx &&
+          pred_seen[next].first_2m == h.first_2m &&
+          update_fits(h, ahead, longint'(pred_seen[next].cycle) - 1);
+      if (fits) begin
+        longint leave = longint'(pred_seen[next].cycle) - 1;
+        if (h.stale)
+          fail($sformatf(
+               "%s: second-probe hit of stale op %0d (cycles %0d to %0d) moved the predictor in cycle %0d",
+               name,
+               h.seq,
+               h.hit_first,
+               h.hit_last,
+               pred_seen[next].cycle
+               ));
+        if (ahead_before >= longint'(h.hit_last))
+          fail($sformatf(
+               "%s: three predictor updates waiting after the hit of op %0d in cycle %0d",
+               name,
+               h.seq,
+               h.hit_last
+               ));
+        if (leave > longint'(h.hit_last)) stat_held_updates++;
+        if (ahead >= longint'(h.hit_last)) stat_queued_updates++;
+        ahead_before = ahead;
+        ahead = leave;
+        next++;
+      end else if (h.optional) begin
+        stat_optional_hits++;
+      end else if (!h.stale) begin
+        longint want = first_free_slot(start, h.idx) + 1;
+        if (cut_cycle != 0 && want >= longint'(cut_cycle)) break;
+        fail($sformatf(
+             "%s: second-probe hit of op %0d (context %0d, %s, cycles %0d to %0d) wants its predictor update in cycle %0d, next seen %s",
+             name,
+             h.seq,
+             h.idx,
+             h.first_2m ? "2 MiB" : "4 KiB",
+             h.hit_first,
+             h.hit_last,
+             want,
+             (next < pred_seen.size()) ? $sformatf(
+                 "%p", pred_seen[next]
+             ) : "none"
+             ));
+      end
+    end
+
+    // across a reset, a hit whose response was still held may have sent its update
+    for (int k = next; k < pred_seen.size(); k++) begin
+      bit explained = 0;
+      if (cut_cycle != 0)
+        foreach (open_seqs[i])
+        if (!records[open_seqs[i]].op.resolved && !records[open_seqs[i]].op.stale &&
+              records[open_seqs[i]].op.pred.idx == pred_seen[k].idx &&
+              records[open_seqs[i]].accept + 3 < pred_seen[k].cycle)
+          explained = 1;
+      if (!explained)
+        fail($sformatf("%s: predictor update %p without a second-probe hit", name, pred_seen[k]));
+    end
+    probe_hits.delete();
+    pred_seen.delete();
+    sticky_fill_idx.delete();
+  endtask
 
   // drivers and monitors
   always @(posedge clk) begin
@@ -506,6 +657,10 @@ module lgn_main_tlb_ind_tb;
       if (rsp_out.valid && !busy) fail("busy_o low while a response is offered");
       if (rsp_out.valid && rsp_out.data.stale && !sync.tlb_stale)
         fail("tlb_stale low while a stale response is held");
+      if (rsp_out.valid && !rsp_held) begin
+        rsp_first = cycle;
+        rsp_first_exact = rsp_path_empty;
+      end
       if (rsp_out.valid && rsp_out.ready) begin
         automatic crsp_t c = rsp_out.data;
         if (c.kind == CRSP_INVAL) begin
@@ -566,20 +721,8 @@ module lgn_main_tlb_ind_tb;
               if (!legal_hit(r, c.entry))
                 fail($sformatf("op %0d hit an entry the model does not hold: %p", r.seq, c.entry));
               stat_hits++;
-              if (r.op.pred.seen_4k && r.op.pred.seen_2m && !is_superpage(
-                      c.entry
-                  ) && ((c.entry.size == PAGE_2M) != r.op.pred.first_2m)) begin
-                automatic first_event_t f;
-                f.idx = r.op.pred.idx;
-                f.first_2m = (c.entry.size == PAGE_2M);
-                f.first_cycle = r.accept;
-                f.last_cycle = cycle + 4;
-                f.seq = r.seq;
-                // aliasing set indices put both sizes in the first probe's set, so the hit may come without a second probe
-                f.optional = sets_alias(r.op.req.req.vpn[TAG_VPN_W-1:0]);
-                if (!f.optional) second_probe_hits++;
-                first_expected.push_back(f);
-              end
+              if (!is_superpage(c.entry) && ((c.entry.size == PAGE_2M) != r.op.pred.first_2m))
+                record_probe_hit(r);
               if (r.op.req.pin) begin
                 automatic int k2 = entry_index(c.entry);
                 stat_pins++;
@@ -603,6 +746,9 @@ module lgn_main_tlb_ind_tb;
           end
         end
       end
+
+      rsp_path_empty = !rsp_out.valid || (rsp_out.ready && rsp_path_empty);
+      rsp_held = rsp_out.valid && !rsp_out.ready;
 
       // misses to the walker
       if (walk_out.valid) begin
@@ -666,32 +812,52 @@ module lgn_main_tlb_ind_tb;
         if (credits_seen[credit_out.data.port] > credits_expected[credit_out.data.port])
           fail($sformatf("extra credit on port %0d", credit_out.data.port));
       end
+      if (sticky_due) begin
+        if (!pred_out.valid)
+          fail($sformatf(
+               "no sticky update for the fill of context %0d in the cycle before", sticky_want.idx
+               ));
+        else if (pred_out.data.idx != sticky_want.idx ||
+                 pred_out.data.set_seen_4k != sticky_want.set_seen_4k ||
+                 pred_out.data.set_seen_2m != sticky_want.set_seen_2m)
+          fail($sformatf("update %p, expected the sticky update %p", pred_out.data, sticky_want));
+      end else if (pred_out.valid && (pred_out.data.set_seen_4k || pred_out.data.set_seen_2m)) begin
+        fail($sformatf("sticky update %p without a fill in the cycle before", pred_out.data));
+      end
       if (pred_out.valid) begin
         automatic pred_update_t u = pred_out.data;
-        pred_cycles.push_back(cycle);
+        if (!u.set_first && !u.set_seen_4k && !u.set_seen_2m) fail($sformatf("empty update %p", u));
+        if (!u.set_first && u.first_2m) fail($sformatf("first_2m set without set_first: %p", u));
         if (u.set_seen_4k) begin
           seen_4k_updates[u.idx]++;
           pred_state[u.idx].seen_4k <= 1'b1;
-          if (seen_4k_updates[u.idx] > seen_4k_fills[u.idx])
-            fail("4 KiB sticky bit set without a fill");
         end
         if (u.set_seen_2m) begin
           seen_2m_updates[u.idx]++;
           pred_state[u.idx].seen_2m <= 1'b1;
-          if (seen_2m_updates[u.idx] > seen_2m_fills[u.idx])
-            fail("2 MiB sticky bit set without a fill");
         end
         if (u.set_first) begin
-          begin
-            automatic first_event_t f;
-            first_updates++;
-            f.idx = u.idx;
-            f.first_2m = u.first_2m;
-            f.first_cycle = cycle;
-            first_seen.push_back(f);
-          end
+          automatic pred_seen_t seen;
+          seen.cycle = cycle;
+          seen.idx = u.idx;
+          seen.first_2m = u.first_2m;
+          pred_seen.push_back(seen);
+          first_updates++;
+          stat_pred_updates++;
+          if (u.set_seen_4k || u.set_seen_2m) stat_merged_updates++;
           pred_state[u.idx].first_2m <= u.first_2m;
         end
+      end
+
+      // a 4 KiB or 2 MiB fill sets its sticky bit in the next cycle unless an invalidation passes now
+      sticky_due = fill_in.valid && !inval_out.valid &&
+          (fill_in.data.entry.size == PAGE_4K || fill_in.data.entry.size == PAGE_2M);
+      sticky_want = '0;
+      if (sticky_due) begin
+        sticky_want.idx = fill_in.data.ctx_idx;
+        sticky_want.set_seen_4k = (fill_in.data.entry.size == PAGE_4K);
+        sticky_want.set_seen_2m = (fill_in.data.entry.size == PAGE_2M);
+        sticky_fill_idx[cycle] = fill_in.data.ctx_idx;
       end
 
       // perf
@@ -772,11 +938,11 @@ module lgn_main_tlb_ind_tb;
     op_queue.push_back(q);
   endtask
 
-  task automatic fill(int ci, tlb_entry_t e);
+  task automatic fill(int ci, tlb_entry_t e, int unsigned due = 0);
     queued_fill_t qf;
     qf.fill.entry = e;
     qf.fill.ctx_idx = CTX_IDX_W'(ci);
-    qf.due = 0;
+    qf.due = due;
     fill_queue.push_back(qf);
   endtask
 
@@ -843,12 +1009,12 @@ module lgn_main_tlb_ind_tb;
                ));
         if (hits_seen - hits_before != 1)
           fail($sformatf("%s: %0d hit pulses", name, hits_seen - hits_before));
-        if ((expect_kind == 2) != (first_updates != firsts_before))
+        if ((expect_kind == 2 && !op.stale) != (first_updates != firsts_before))
           fail($sformatf(
                "%s: predictor update %0d, expected %0d",
                name,
                first_updates - firsts_before,
-               expect_kind == 2
+               expect_kind == 2 && !op.stale
                ));
       end
     end
@@ -889,53 +1055,8 @@ module lgn_main_tlb_ind_tb;
            inval_out_count,
            marker_count
            ));
-    // required updates first, so that an optional one never takes their match
-    first_expected.sort() with (item.optional);
-    foreach (first_expected[i]) begin
-      int match = -1;
-      int unsigned window_end = first_expected[i].last_cycle;
-      // the update port carries one update a cycle and fills' sticky bits may hold it back,
-      // so every busy cycle of the port inside the window moves its end by one
-      foreach (pred_cycles[k])
-      if (pred_cycles[k] >= first_expected[i].first_cycle &&
-            pred_cycles[k] <= first_expected[i].last_cycle)
-        first_expected[i].last_cycle++;
-      for (int k = 0; k < first_seen.size() && match < 0; k++)
-      if (first_seen[k].idx == first_expected[i].idx && first_seen[k].first_2m == first_expected[i].first_2m &&
-            first_seen[k].first_cycle >= first_expected[i].first_cycle &&
-            first_seen[k].first_cycle <= first_expected[i].last_cycle)
-        match = k;
-      if (match >= 0) begin
-        if (first_seen[match].first_cycle > window_end) stat_late_updates++;
-        first_seen.delete(match);
-      end else if (!first_expected[i].optional)
-        fail($sformatf(
-             "%s: second-probe hit of op %0d (cycles %0d to %0d) moved no predictor",
-             name,
-             first_expected[i].seq,
-             first_expected[i].first_cycle,
-             first_expected[i].last_cycle
-             ));
-    end
-    foreach (first_seen[k])
-      fail($sformatf(
-           "%s: predictor update at cycle %0d (context %0d) without a second-probe hit",
-           name,
-           first_seen[k].first_cycle,
-           first_seen[k].idx
-           ));
-    if (first_updates < second_probe_hits)
-      fail($sformatf(
-           "%s: %0d predictor updates for %0d second-probe hits",
-           name,
-           first_updates,
-           second_probe_hits
-           ));
-    first_expected.delete();
-    first_seen.delete();
-    pred_cycles.delete();
+    check_updates(name, 0);
     first_updates = 0;
-    second_probe_hits = 0;
     if (busy) fail($sformatf("%s: busy_o high when idle", name));
     if (sync.tlb_stale || sync.inval_busy)
       fail($sformatf("%s: sync status not clear when idle", name));
@@ -982,6 +1103,13 @@ module lgn_main_tlb_ind_tb;
     op.pred.first_2m = 1;
     expect_lookup("4K second probe", op, 2, e4k, 2);
     if (pred_state[0].first_2m) fail("second-probe hit on 4 KiB did not move the predictor");
+
+    // a stale request's second-probe hit moves nothing
+    op = make_lookup(0, va2m + 9, acc(0, 0, 0), 1, 7);
+    op.pred.first_2m = 0;
+    op.stale = 1;
+    expect_lookup("stale 2M second probe", op, 2, e2m, 2);
+    if (pred_state[0].first_2m) fail("stale second-probe hit moved the predictor");
 
     // aliasing set indices: a 2 MiB entry in the set that the 4 KiB probe reads
     begin
@@ -1054,6 +1182,52 @@ module lgn_main_tlb_ind_tb;
     op.pred.seen_4k = 1;
     expect_lookup("other ASID", op, 0, e4k);
     end_phase_checks("sizes and probes");
+  endtask
+
+  // runs of fills beside second-probe hits, for the order and delay of updates on pred_out
+  task automatic test_update_port();
+    tlb_entry_t e4k = make_entry(1, 38'h0001_2005, PAGE_4K, 36'h0_1500_5);
+    tlb_entry_t e2m = make_entry(1, 38'h0041_0000, PAGE_2M, 36'h0_7100_0);
+    int unsigned start;
+    pipe_op_t op;
+
+    fill(1, e4k);
+    fill(1, e2m);
+    wait_quiet();
+
+    // one hit against fills of another context, of its own context, and of both in turn
+    for (int round = 0; round < 6; round++) begin
+      op = make_lookup(1, (round % 2) ? e4k.vpn : e2m.vpn + round, acc(0, 0, 0), round % 4, 8);
+      op.pred.seen_4k = 1;
+      op.pred.seen_2m = 1;
+      op.pred.first_2m = round % 2;
+      send(op);
+      start = cycle;
+      for (int k = 0; k < 10; k++) begin
+        int ci = (round < 2) ? 2 : (round < 4) ? 1 : 1 + (k % 2);
+        fill(ci, make_entry(ci, 38'h0003_0000 + 64 * round + k, PAGE_4K, 36'h0_3000_0 + k),
+             start + round + k);
+      end
+      wait_quiet();
+    end
+
+    // back-to-back second probes fill the queue of two while another context fills
+    for (int round = 0; round < 3; round++) begin
+      start = cycle;
+      for (int i = 0; i < 4; i++) begin
+        op = make_lookup(1, (i % 2) ? e4k.vpn : e2m.vpn + i, acc(0, 0, 0), i, 9 + round);
+        op.pred.seen_4k = 1;
+        op.pred.seen_2m = 1;
+        op.pred.first_2m = i % 2;
+        send(op);
+      end
+      for (int k = 0; k < 12 + 4 * round; k++)
+      fill(3, make_entry(
+           3, 38'h0003_8000 + 64 * round + k, (k % 3) ? PAGE_4K : PAGE_2M, 36'h0_3800_0 + k),
+           start + 2 * round + k);
+      wait_quiet();
+    end
+    end_phase_checks("update port");
   endtask
 
   task automatic test_pinning();
@@ -1264,7 +1438,7 @@ module lgn_main_tlb_ind_tb;
     end_phase_checks("invalidation");
   endtask
 
-  // tree-PLRU of one set, held as every way assignment that the victims seen so far allow
+  // tree-PLRU of one set, as the ways that the victims seen so far allow
   typedef struct {
     int       entry[4];
     bit [2:0] bits;
@@ -1281,9 +1455,16 @@ module lgn_main_tlb_ind_tb;
     return s;
   endfunction
 
-  // the documents leave open which way stands in for a pinned tree victim, so any unpinned way may
-  function automatic int plru_victim(plru_state_t s);
+  function automatic int plru_tree_way(plru_state_t s);
     return s.bits[0] ? 2 + s.bits[2] : s.bits[1];
+  endfunction
+
+  // a pinned tree way gives way to the lowest unpinned one
+  function automatic int plru_victim(plru_state_t s);
+    int way = plru_tree_way(s);
+    if (!plru_pinned.exists(s.entry[way])) return way;
+    foreach (s.entry[w]) if (!plru_pinned.exists(s.entry[w])) return w;
+    return -1;
   endfunction
 
   function automatic void plru_hit(int id);
@@ -1302,17 +1483,20 @@ module lgn_main_tlb_ind_tb;
     int unsigned seq;
     int unsigned guard = 0;
     op.pred.first_2m = 0;
-    op.pred.seen_4k = 1;
-    op.pred.seen_2m = 0;
+    op.pred.seen_4k  = 1;
+    op.pred.seen_2m  = 0;
     wait_quiet();
     seq = op_seq + 1;
     send(op);
-    while (!(records.exists(seq) && records[seq].done) && guard < 200) begin
+    while (!(records.exists(
+        seq
+    ) && records[seq].done) && guard < 200) begin
       tick();
       guard++;
     end
     hit = records.exists(seq) && records[seq].hit;
-    if (!records.exists(seq) || !records[seq].done) fail($sformatf("plru: no answer for entry %0d", id));
+    if (!records.exists(seq) || !records[seq].done)
+      fail($sformatf("plru: no answer for entry %0d", id));
     else if (hit && records[seq].rsp.entry != plru_entry(id))
       fail($sformatf("plru: entry %0d answered with %p", id, records[seq].rsp.entry));
   endtask
@@ -1324,10 +1508,11 @@ module lgn_main_tlb_ind_tb;
     int victims[$];
     int next_id;
     int checked = 0;
+    int pinned_tree_ways = 0;
     int unsigned slot = 0;
     bit hit;
 
-    // four fills into an empty set, in every way assignment
+    // four fills into an empty set take the lowest invalid way each
     plru_pinned.delete();
     for (int id = 0; id < 4; id++) begin
       fill(0, plru_entry(id));
@@ -1336,26 +1521,19 @@ module lgn_main_tlb_ind_tb;
     end
     next_id = 4;
     plru_states.delete();
-    for (int a = 0; a < 4; a++)
-    for (int b = 0; b < 4; b++)
-    for (int c = 0; c < 4; c++)
-    for (int d = 0; d < 4; d++) begin
+    begin
       plru_state_t s;
-      if (a == b || a == c || a == d || b == c || b == d || c == d) continue;
-      s.entry[a] = 0;
-      s.entry[b] = 1;
-      s.entry[c] = 2;
-      s.entry[d] = 3;
       s.bits = '0;
-      s = plru_touch(s, a);
-      s = plru_touch(s, b);
-      s = plru_touch(s, c);
-      s = plru_touch(s, d);
+      for (int way = 0; way < 4; way++) begin
+        s.entry[way] = way;
+        s = plru_touch(s, way);
+      end
       plru_states.push_back(s);
     end
     foreach (present[i]) begin
       plru_lookup(present[i], slot++, hit);
-      if (!hit) fail($sformatf("plru: entry %0d missing after four fills into an empty set", present[i]));
+      if (!hit)
+        fail($sformatf("plru: entry %0d missing after four fills into an empty set", present[i]));
       plru_hit(present[i]);
     end
 
@@ -1365,8 +1543,10 @@ module lgn_main_tlb_ind_tb;
       plru_state_t kept[$];
 
       // a few hits move the tree
-      repeat ($urandom_range(3)) begin
-        int id = present[$urandom_range(present.size() - 1)];
+      repeat ($urandom_range(
+          3
+      )) begin
+        int id = present[$urandom_range(present.size()-1)];
         plru_lookup(id, slot++, hit);
         if (!hit) fail($sformatf("plru: entry %0d missed before the fill of round %0d", id, round));
         plru_hit(id);
@@ -1375,12 +1555,12 @@ module lgn_main_tlb_ind_tb;
       // one pinned way from a third of the rounds on, two from two thirds
       if (round == ROUNDS / 3 || round == 2 * ROUNDS / 3) begin
         int id;
-        do id = present[$urandom_range(present.size() - 1)]; while (plru_pinned.exists(id));
+        do id = present[$urandom_range(present.size()-1)]; while (plru_pinned.exists(id));
         begin
           pipe_op_t op = make_lookup(0, plru_entry(id).vpn, acc(0, 0, 0), 1, slot++ % 16, 1);
           op.pred.first_2m = 0;
-          op.pred.seen_4k = 1;
-          op.pred.seen_2m = 0;
+          op.pred.seen_4k  = 1;
+          op.pred.seen_2m  = 0;
           expect_pin($sformatf("plru: pin entry %0d", id), op, XS_OK);
         end
         plru_pinned[id] = 1;
@@ -1388,10 +1568,12 @@ module lgn_main_tlb_ind_tb;
         plru_hit(id);
       end
 
+      foreach (plru_states[i])
+      if (plru_pinned.exists(plru_states[i].entry[plru_tree_way(plru_states[i])]))
+        pinned_tree_ways++;
       foreach (plru_states[i]) begin
         int guess = plru_states[i].entry[plru_victim(plru_states[i])];
-        if (plru_pinned.exists(guess)) agreed = 0;
-        else if (predicted < 0) predicted = guess;
+        if (predicted < 0) predicted = guess;
         else if (guess != predicted) agreed = 0;
       end
 
@@ -1407,7 +1589,9 @@ module lgn_main_tlb_ind_tb;
         if (!hit) victims.push_back(order[i]);
       end
       if (victims.size() != 1 || victims[0] == next_id) begin
-        fail($sformatf("plru: round %0d fill of entry %0d left misses on entries %p", round, next_id, victims));
+        fail($sformatf(
+             "plru: round %0d fill of entry %0d left misses on entries %p", round, next_id, victims
+             ));
         break;
       end
       if (plru_pinned.exists(victims[0]))
@@ -1415,31 +1599,37 @@ module lgn_main_tlb_ind_tb;
       if (agreed && predicted >= 0) begin
         checked++;
         if (victims[0] != predicted)
-          fail($sformatf("plru: round %0d fill of entry %0d replaced entry %0d, tree-PLRU replaces entry %0d",
-                         round, next_id, victims[0], predicted));
+          fail($sformatf(
+               "plru: round %0d fill of entry %0d replaced entry %0d, tree-PLRU replaces entry %0d",
+               round,
+               next_id,
+               victims[0],
+               predicted
+               ));
       end
 
-      if ($test$plusargs("plru_trace")) $display("plru_trace fill %0d victim %0d", next_id, victims[0]);
+      if ($test$plusargs("plru_trace"))
+        $display("plru_trace fill %0d victim %0d", next_id, victims[0]);
       foreach (plru_states[i]) begin
         plru_state_t s = plru_states[i];
         int way = plru_victim(s);
-        if (plru_pinned.exists(s.entry[way])) begin
-          foreach (s.entry[w]) if (s.entry[w] == victims[0]) way = w;
-        end
         if (s.entry[way] != victims[0]) continue;
         s.entry[way] = next_id;
         kept.push_back(plru_touch(s, way));
       end
       if (kept.size() == 0 && plru_states.size() != 0)
-        fail($sformatf("plru: no way assignment under tree-PLRU explains the victim of round %0d", round));
+        fail($sformatf(
+             "plru: no way assignment under tree-PLRU explains the victim of round %0d", round));
       plru_states = kept;
       foreach (present[i]) if (present[i] == victims[0]) present[i] = next_id;
       next_id++;
       foreach (order[i]) if (order[i] != victims[0]) plru_hit(order[i]);
     end
 
-    $display("plru: %0d of %0d victims predicted, %0d way assignments left", checked, ROUNDS, plru_states.size());
-    if (2 * checked < ROUNDS) fail($sformatf("plru: only %0d of %0d victims were predicted", checked, ROUNDS));
+    $display("plru: %0d of %0d victims predicted, %0d of them for a pinned tree way", checked,
+             ROUNDS, pinned_tree_ways);
+    if (checked != ROUNDS)
+      fail($sformatf("plru: only %0d of %0d victims were predicted", checked, ROUNDS));
     send_inval(make_inval(INV_ALL, 0, 0, 0, 0));
     end_phase_checks("plru");
   endtask
@@ -1447,6 +1637,7 @@ module lgn_main_tlb_ind_tb;
   task automatic run_random(int unsigned ops, bit with_reset);
     int unsigned which;
     int unsigned issued = 0;
+    int unsigned reset_cycle;
     walker_fills = 1;
     op_gap_pct = 20;
     rsp_ready_pct = 70;
@@ -1539,7 +1730,9 @@ module lgn_main_tlb_ind_tb;
         if (with_reset && issued == ops / 2) begin
           tick($urandom_range(1, 5));
           rst_n <= 0;
+          reset_cycle = cycle + 1;
           tick(3);
+          check_updates("random before reset", reset_cycle);
           model_reset();
           rst_n <= 1;
           tick(1);
@@ -1573,6 +1766,7 @@ module lgn_main_tlb_ind_tb;
     if (busy || rsp_out.valid || sync.inval_busy) fail("unit not idle after reset");
 
     test_sizes_and_probes();
+    test_update_port();
     test_pinning();
     test_fill_queue();
     test_invalidation();
@@ -1582,7 +1776,12 @@ module lgn_main_tlb_ind_tb;
 
     $display("main TLB: %0d hits, %0d walks, %0d fills, %0d invalidations, %0d pin hits",
              stat_hits, stat_walks, stat_fills, stat_invals, stat_pins);
-    $display("main TLB: %0d predictor updates held behind other updates", stat_late_updates);
+    $display(
+        "main TLB: %0d predictor updates, %0d merged with a sticky update, %0d held, %0d behind another",
+        stat_pred_updates, stat_merged_updates, stat_held_updates, stat_queued_updates);
+    $display(
+        "main TLB: %0d second-probe hits placed within a range of cycles, %0d optional hits without an update",
+        stat_loose_hits, stat_optional_hits);
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
