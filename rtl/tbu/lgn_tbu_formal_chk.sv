@@ -7,7 +7,9 @@ module lgn_tbu_formal_chk
     parameter  int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
     localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
     localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
-    localparam int unsigned UTLB_IDX_W     = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1
+    localparam int unsigned UTLB_IDX_W     = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1,
+    localparam int unsigned SLOT_W         = (MB_DEPTH > 1) ? $clog2(MB_DEPTH) : 1,
+    localparam int unsigned TBL_COUNT_W    = $clog2(TBL_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -48,6 +50,32 @@ module lgn_tbu_formal_chk
     input logic [TBL_DEPTH-1:0] answer_wait,
     input logic                 prev_epoch_empty,
 
+    // table order, bound entries and epoch counts
+    input logic [  TBL_DEPTH-1:0]                table_write,
+    input logic [  TBL_DEPTH-1:0][          2:0] table_state,
+    input logic [  TBL_DEPTH-1:0]                table_epoch,
+    input logic [  TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_depend,
+    input ax_t  [  TBL_DEPTH-1:0]                table_ax,
+    input logic [  TBL_DEPTH-1:0]                table_owner,
+    input logic [  TBL_DEPTH-1:0][   SLOT_W-1:0] table_slot,
+    input logic [  TBL_DEPTH-1:0]                table_free,
+    input logic [  TBL_DEPTH-1:0]                fast_late,
+    input logic [  TBL_DEPTH-1:0]                issue_now    [2],
+    input logic [            1:0]                late_pending,
+    input logic [            1:0]                staged,
+    input logic [  TBL_IDX_W-1:0]                late_index   [2],
+    input logic [            1:0]                late_fast,
+    input logic                                  late_epoch,
+    input logic [            1:0]                dn_load,
+    input logic [            1:0]                dn_fast,
+    input logic                                  dn_r_last,
+    input logic [       ID_W-1:0]                dn_r_id,
+    input logic                                  dn_b,
+    input logic [       ID_W-1:0]                dn_b_id,
+    input logic                                  epoch,
+    input logic [TBL_COUNT_W-1:0]                epoch_count  [2],
+    input logic [            1:0]                epoch_pending[2],
+
     // miss-buffer slots and their grants and matches (AR, AW, table)
     input logic [MB_DEPTH-1:0][1:0] mb_state,
     input logic [         2:0]      alloc_gnt,
@@ -76,6 +104,9 @@ module lgn_tbu_formal_chk
     input logic                                                   fill_valid,
     input logic        [       DID_W-1:0]                         fill_did,
     input logic        [       PID_W-1:0]                         fill_pid,
+    input xlate_kind_e                                            fill_kind,
+    input page_size_e                                             fill_size,
+    input page_size_e                                             fill_s1_size,
     input logic        [  UTLB_IDX_W-1:0]                         fill_victim,
     input logic        [UTLB_ENTRIES-1:0]                         utlb_valid,
     input logic        [UTLB_ENTRIES-1:0][VPN_W+$bits(xlate_t):0] utlb_entry,
@@ -383,6 +414,235 @@ module lgn_tbu_formal_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dispatched & ~dispatched_prev & held_old_q) == '0)
   else $error("lgn_tbu: a translation held across a flip was bound");
 
+  // The report in the cycle after a flip marker already covers the epoch it closed: every
+  // transaction bound up to the marker's cycle must have completed.
+  logic [TBL_DEPTH-1:0] before_flip_q;
+  logic [TBL_DEPTH-1:0] before_flip;
+  assign before_flip = flip_q ? dispatched : before_flip_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      before_flip_q <= '0;
+    end else begin
+      before_flip_q <= before_flip & table_valid & ~table_free;
+    end
+  end
+
+  a_flip_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prev_epoch_empty |-> (before_flip & dispatched) == '0)
+  else $error("lgn_tbu: previous epoch reported empty with a transaction bound before the flip");
+
+  // table order and epoch count invariants: the entry each channel loads, and the entries
+  // bound before the last cycle
+  localparam logic [2:0] STATE_LOOKUP = 3'd0;
+  localparam logic [2:0] STATE_WAIT = 3'd1;
+  localparam logic [2:0] STATE_NEW = 3'd6;
+
+  logic [TBL_IDX_W-1:0] load_index[2];
+  logic [TBL_IDX_W-1:0] load_index_q[2];
+  logic [1:0] load_q;
+  logic [1:0] fast_q;
+  logic [1:0] fire_q;
+  logic [TBL_DEPTH-1:0] prior_q;
+  logic [TBL_DEPTH-1:0][ID_W-1:0] table_id;
+
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_id[i] = table_ax[i].attr.id;
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      load_index[ch] = new_index[ch];
+      if (!dn_fast[ch]) begin
+        load_index[ch] = '0;
+        for (int i = 0; i < TBL_DEPTH; i++) begin
+          if (issue_now[ch][i]) begin
+            load_index[ch] = load_index[ch] | TBL_IDX_W'(i);
+          end
+        end
+      end
+    end
+  end
+
+  // bound transactions per channel and ID, from the loads of the address registers and the
+  // downstream completions
+  int unsigned bound_count[2][2**ID_W];
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      load_q  <= '0;
+      fast_q  <= '0;
+      fire_q  <= '0;
+      prior_q <= '0;
+      for (int id = 0; id < 2 ** ID_W; id++) begin
+        bound_count[0][id] <= 0;
+        bound_count[1][id] <= 0;
+      end
+    end else begin
+      load_q  <= dn_load;
+      fast_q  <= dn_fast;
+      fire_q  <= {up_aw_fire, up_ar_fire};
+      prior_q <= dispatched & ~table_free;
+      for (int ch = 0; ch < 2; ch++) begin
+        for (int id = 0; id < 2 ** ID_W; id++) begin
+          logic done;
+          done = (ch == 0) ? (dn_r_last && (dn_r_id == ID_W'(id))) : (dn_b && (dn_b_id == ID_W'(id)));
+          bound_count[ch][id] <= bound_count[ch][id] +
+              int'(load_q[ch] && (table_id[load_index_q[ch]] == ID_W'(id))) - int'(done);
+        end
+      end
+    end
+    load_index_q <= load_index;
+  end
+
+  // a completion comes only for a transaction of its channel and ID bound two or more cycles before
+  a_done_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (!dn_r_last || bound_count[0][dn_r_id] != 0) && (!dn_b || bound_count[1][dn_b_id] != 0))
+  else $error("lgn_tbu: downstream completion with no transaction of its ID bound");
+
+  // state encodings, staged entries and lookups
+  logic inv_entries;
+  always_comb begin
+    inv_entries = (staged == late_pending) && ((late_fast & ~late_pending) == '0) &&
+        (fast_q == late_fast) && ((fast_q & ~load_q) == '0) && (fire_q == late_pending) &&
+        $onehot0(lookup_grant) &&
+        (!(late_pending[0] && late_pending[1]) || late_index[0] != late_index[1]);
+    for (int ch = 0; ch < 2; ch++) begin
+      if (late_pending[ch] && !(table_valid[late_index[ch]] &&
+                                table_state[late_index[ch]] == STATE_NEW &&
+                                table_write[late_index[ch]] == ch[0])) begin
+        inv_entries = 1'b0;
+      end
+    end
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      logic is_staged;
+      is_staged = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        is_staged = is_staged || (late_pending[ch] && late_index[ch] == TBL_IDX_W'(i));
+      end
+      if (table_state[i] == 3'd7 || (table_valid[i] && (table_state[i] == STATE_NEW) != is_staged)) begin
+        inv_entries = 1'b0;
+      end
+      if (lookup_grant[i] && !(table_valid[i] && table_state[i] == STATE_LOOKUP)) begin
+        inv_entries = 1'b0;
+      end
+    end
+  end
+
+  a_inv_entries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_entries)
+  else $error("lgn_tbu: table state, staged entry or lookup grant out of step");
+
+  // the older entries of each valid entry's channel and ID form a strict total order, with a staged
+  // entry youngest
+  logic inv_order;
+  always_comb begin
+    inv_order = 1'b1;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      for (int j = 0; j < TBL_DEPTH; j++) begin
+        if (table_valid[i] && table_depend[i][j]) begin
+          if (!table_valid[j] || table_write[j] != table_write[i] || table_id[j] != table_id[i] ||
+              i == j || table_depend[j][i] || table_state[j] == STATE_NEW ||
+              (table_depend[j] & ~table_depend[i]) != '0) begin
+            inv_order = 1'b0;
+          end
+        end
+        if (table_valid[i] && table_valid[j] && i != j && table_write[i] == table_write[j] &&
+            table_id[i] == table_id[j] && !table_depend[i][j] && !table_depend[j][i]) begin
+          inv_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_inv_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_order)
+  else $error("lgn_tbu: same-ID order of the table entries broken");
+
+  // bound entries: their older entries were bound before them, the only ones bound in the last
+  // cycle are its loads, and the bound entries of a channel and ID match the count above
+  logic inv_bound;
+  always_comb begin
+    inv_bound = 1'b1;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      logic loaded;
+      int unsigned same;
+      loaded = 1'b0;
+      same   = 0;
+      for (int ch = 0; ch < 2; ch++) begin
+        loaded = loaded || (load_q[ch] && load_index_q[ch] == TBL_IDX_W'(i));
+      end
+      if ((prior_q[i] && !dispatched[i]) || ((dispatched[i] || loaded) && (prior_q[i] == loaded)) ||
+          (dispatched[i] && ((table_depend[i] & ~(dispatched & prior_q)) != '0)) ||
+          (fast_late[i] && table_epoch[i] != late_epoch)) begin
+        inv_bound = 1'b0;
+      end
+      if (dispatched[i]) begin
+        for (int j = 0; j < TBL_DEPTH; j++) begin
+          same += int'(dispatched[j] && table_write[j] == table_write[i] &&
+                       table_id[j] == table_id[i]);
+        end
+        for (int ch = 0; ch < 2; ch++) begin
+          if (table_write[i] == ch[0] && same != bound_count[ch][table_id[i]] +
+              int'(load_q[ch] && table_id[load_index_q[ch]] == table_id[i])) begin
+            inv_bound = 1'b0;
+          end
+        end
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (load_q[ch] && (table_write[load_index_q[ch]] != ch[0] ||
+                         fast_late[load_index_q[ch]] != fast_q[ch])) begin
+        inv_bound = 1'b0;
+      end
+    end
+  end
+
+  a_inv_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_bound)
+  else $error("lgn_tbu: bound table entries out of step with their loads and completions");
+
+  // epoch counts against the bound entries of each epoch, and the report against the counts
+  logic inv_count;
+  always_comb begin
+    inv_count = (epoch == epoch_q) && (late_pending == '0 || late_epoch == epoch_last_q);
+    for (int e = 0; e < 2; e++) begin
+      int unsigned in_epoch;
+      int unsigned loaded_in_epoch;
+      int unsigned late_count;
+      in_epoch = 0;
+      loaded_in_epoch = 0;
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        in_epoch += int'(dispatched[i] && table_epoch[i] == e[0]);
+      end
+      for (int ch = 0; ch < 2; ch++) begin
+        loaded_in_epoch += int'(load_q[ch] && !fast_q[ch] && dispatched[load_index_q[ch]] &&
+                                table_epoch[load_index_q[ch]] == e[0]);
+      end
+      late_count = (late_epoch == e[0]) ? int'(late_fast[0]) + int'(late_fast[1]) : 0;
+      if (int'(epoch_count[e]) + int'(epoch_pending[e]) + late_count != in_epoch ||
+          int'(epoch_pending[e]) != loaded_in_epoch) begin
+        inv_count = 1'b0;
+      end
+    end
+    if (prev_epoch_empty != (epoch_count[!epoch] == '0 && epoch_pending[!epoch] == '0 &&
+                             !(late_pending != '0 && late_epoch != epoch))) begin
+      inv_count = 1'b0;
+    end
+  end
+
+  a_inv_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_count)
+  else $error("lgn_tbu: epoch counts differ from the bound entries of each epoch");
+
+  // A nested fill is no larger than its stage-1 page, which the micro-TLB proof assumes.
+  a_nested_size :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_valid && (fill_kind == KIND_NESTED) |-> fill_s1_size >= fill_size)
+  else
+    $error("lgn_tbu: nested fill of size %0d over its stage-1 size %0d", fill_size, fill_s1_size);
+
   // a stale answer fills neither the micro-TLB nor a filter
   a_stale_no_fill :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -496,6 +756,29 @@ module lgn_tbu_formal_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       resume_term |-> rsp_valid && (rsp_kind == TRSP_RESUME) && (mb_state[rsp_slot] == MB_STALLED))
   else $error("lgn_tbu: a terminating resume for a slot not stalled");
+
+  // a waiting owner keeps its miss-buffer slot in use, and no two owners wait on one slot
+  logic inv_owner;
+  always_comb begin
+    inv_owner = 1'b1;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      if (table_valid[i] && table_state[i] == STATE_WAIT && table_owner[i]) begin
+        if (mb_state[table_slot[i]] == MB_FREE) begin
+          inv_owner = 1'b0;
+        end
+        for (int j = 0; j < TBL_DEPTH; j++) begin
+          if (j != i && table_valid[j] && table_state[j] == STATE_WAIT && table_owner[j] &&
+              table_slot[j] == table_slot[i]) begin
+            inv_owner = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_inv_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_owner)
+  else $error("lgn_tbu: a waiting owner's miss-buffer slot is free or shared");
 
   // local errors are taken only when offered, read error bursts are sent only once taken, at
   // most four at a time, and write data is dropped only for a terminated write
