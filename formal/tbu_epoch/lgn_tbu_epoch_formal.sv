@@ -355,12 +355,44 @@ module lgn_tbu_epoch_formal
   a_ev_capacity :
   assert property (@(posedge clk_i) !initialized || ev_bound_d[0] + ev_bound_d[1] <= CNT_W'(DEPTH));
 
+  // the entry each channel loads, and the loads of the last cycle
+  logic [IDX_W-1:0] load_index[2];
+  logic [1:0] fast_q;
+  logic [IDX_W-1:0] load_index_q[2];
+  logic [DEPTH-1:0] prior_q;
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      load_index[ch] = new_index[ch];
+      if (!dn_fast[ch]) begin
+        load_index[ch] = '0;
+        for (int i = 0; i < DEPTH; i++) begin
+          if (u_order.issue_now[ch][i]) begin
+            load_index[ch] = load_index[ch] | IDX_W'(i);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fast_q  <= '0;
+      prior_q <= '0;
+    end else begin
+      fast_q  <= dn_fast;
+      prior_q <= u_order.issued & ~u_order.free_now;
+    end
+    load_index_q <= load_index;
+  end
+
   // the watched binding: its channel, ID and epoch, and the bound ones of its ID ahead of it
   logic             watching;
   logic             watch_channel;
   logic             watch_id;
   logic             watch_epoch;
   logic [CNT_W-1:0] watch_ahead;
+  logic [IDX_W-1:0] watch_index;
   logic             watch_done;
 
   assign watch_done = done[watch_channel] && (done_id[watch_channel] == watch_id);
@@ -372,12 +404,14 @@ module lgn_tbu_epoch_formal
       watch_id <= 1'b0;
       watch_epoch <= 1'b0;
       watch_ahead <= '0;
+      watch_index <= '0;
     end else if (!watching) begin
       if (watch_i && dn_load[watch_channel_i]) begin
         watching <= 1'b1;
         watch_channel <= watch_channel_i;
         watch_id <= loaded_id[watch_channel_i];
         watch_epoch <= epoch_q;
+        watch_index <= load_index[watch_channel_i];
         watch_ahead <= bound[{watch_channel_i, loaded_id[watch_channel_i]}] +
             CNT_W'(load_q[watch_channel_i] && (load_id_q[watch_channel_i] ==
             loaded_id[watch_channel_i])) -
@@ -391,6 +425,293 @@ module lgn_tbu_epoch_formal
       end
     end
   end
+
+  // Invariants that tie the trackers above to the table and the epoch counts. They hold in every
+  // reachable state and make the properties inductive.
+  localparam logic [2:0] STATE_NEW = 3'd6;
+  localparam logic [2:0] STATE_WAIT = 3'd1;
+  localparam logic [2:0] STATE_LOOKUP = 3'd0;
+
+  logic [DEPTH-1:0] valid;
+  logic [DEPTH-1:0] write;
+  logic [DEPTH-1:0] issued;
+  logic [DEPTH-1:0] entry_epoch;
+  logic [DEPTH-1:0] entry_id;
+  logic [DEPTH-1:0] fast_late;
+  logic [DEPTH-1:0] free_now;
+  logic [DEPTH-1:0][DEPTH-1:0] depend;
+  logic [DEPTH-1:0][2:0] state;
+
+  always_comb begin
+    valid = u_order.valid_q;
+    write = u_order.write_q;
+    issued = u_order.issued;
+    entry_epoch = u_order.epoch_q;
+    fast_late = u_order.fast_late;
+    free_now = u_order.free_now;
+    for (int i = 0; i < DEPTH; i++) begin
+      entry_id[i] = u_order.ax_view[i].attr.id[0];
+      depend[i] = u_order.dep_id_q[i];
+      state[i] = u_order.state_q[i];
+    end
+  end
+
+  function automatic logic [CNT_W-1:0] ones(input logic [DEPTH-1:0] bits);
+    ones = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      ones = ones + CNT_W'(bits[i]);
+    end
+  endfunction
+
+  // states, staged entries and lookups
+  logic inv_entries;
+  always_comb begin
+    inv_entries = (u_order.staged_q == u_order.late_q) && (fire_q == u_order.late_q) &&
+        ((u_order.late_fast_q & ~u_order.late_q) == '0) && (fast_q == u_order.late_fast_q) &&
+        ((fast_q & ~load_q) == '0) &&
+        ((u_order.lookup_grant & (u_order.lookup_grant - 1'b1)) == '0) &&
+        (!(u_order.late_q[0] && u_order.late_q[1]) ||
+         u_order.staged_index_q[0] != u_order.staged_index_q[1]);
+    for (int ch = 0; ch < 2; ch++) begin
+      if (u_order.late_q[ch]) begin
+        inv_entries = inv_entries && valid[u_order.staged_index_q[ch]] &&
+            state[u_order.staged_index_q[ch]] == STATE_NEW &&
+            write[u_order.staged_index_q[ch]] == ch[0];
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      logic staged;
+      staged = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        staged = staged || (u_order.late_q[ch] && u_order.staged_index_q[ch] == IDX_W'(i));
+      end
+      if (state[i] == 3'd7 || (valid[i] && (state[i] == STATE_NEW) != staged)) begin
+        inv_entries = 1'b0;
+      end
+      if (u_order.lookup_grant[i] && !(valid[i] && state[i] == STATE_LOOKUP)) begin
+        inv_entries = 1'b0;
+      end
+    end
+  end
+
+  // Fields that the harness ties to zero stay zero, in the registers without a reset too: IDs
+  // are 0 or 1, and a translation holds only the epoch bit of its page.
+  ax_t   ax_used;
+  held_t held_used;
+  logic  inv_ids;
+
+  always_comb begin
+    ax_used = '0;
+    ax_used.attr.id[0] = 1'b1;
+    held_used = '0;
+    held_used.ppn[0] = 1'b1;
+    inv_ids = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((u_order.ax_q[i] & ~ax_used) != '0 || (u_order.held_q[i] & ~held_used) != '0) begin
+        inv_ids = 1'b0;
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if ((u_order.staged_ax_q[ch] & ~ax_used) != '0) begin
+        inv_ids = 1'b0;
+      end
+    end
+  end
+
+  // Same-ID order: the older entries of a valid entry's channel and ID, a strict total order.
+  // An entry staged in the last cycle is younger than every other.
+  logic inv_order;
+  always_comb begin
+    inv_order = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int j = 0; j < DEPTH; j++) begin
+        if (valid[i] && depend[i][j]) begin
+          if (!valid[j] || write[j] != write[i] || entry_id[j] != entry_id[i] || i == j ||
+              depend[j][i] || state[j] == STATE_NEW) begin
+            inv_order = 1'b0;
+          end
+          for (int k = 0; k < DEPTH; k++) begin
+            if (depend[j][k] && !depend[i][k]) begin
+              inv_order = 1'b0;
+            end
+          end
+        end
+        if (valid[i] && valid[j] && i != j && write[i] == write[j] &&
+            entry_id[i] == entry_id[j] && !depend[i][j] && !depend[j][i]) begin
+          inv_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Bound entries: their older entries were bound before them, and the only ones bound in the
+  // last cycle are the loads of that cycle.
+  logic inv_bound;
+  always_comb begin
+    inv_bound = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic loaded;
+      loaded = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        loaded = loaded || (load_q[ch] && load_index_q[ch] == IDX_W'(i));
+      end
+      if (prior_q[i] && !issued[i]) begin
+        inv_bound = 1'b0;
+      end
+      if ((issued[i] || loaded) && (prior_q[i] == loaded)) begin
+        inv_bound = 1'b0;
+      end
+      if (issued[i] && ((depend[i] & ~(issued & prior_q)) != '0)) begin
+        inv_bound = 1'b0;
+      end
+      if (fast_late[i] && entry_epoch[i] != u_order.late_epoch_q) begin
+        inv_bound = 1'b0;
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (load_q[ch] && (write[load_index_q[ch]] != ch[0] ||
+                         entry_id[load_index_q[ch]] != load_id_q[ch] ||
+                         fast_late[load_index_q[ch]] != fast_q[ch])) begin
+        inv_bound = 1'b0;
+      end
+      for (int id = 0; id < 2; id++) begin
+        logic [CNT_W-1:0] bound_entries;
+        bound_entries = ones(issued & (ch[0] ? write : ~write) & (id[0] ? entry_id : ~entry_id));
+        if (bound[2*ch+id] > CNT_W'(DEPTH) ||
+            bound[2*ch+id] + CNT_W'(load_q[ch] && load_id_q[ch] == id[0]) != bound_entries) begin
+          inv_bound = 1'b0;
+        end
+      end
+    end
+  end
+
+  // epoch counts against the bound entries of each epoch
+  logic [1:0] table_loads_q;
+  logic inv_count;
+  always_comb begin
+    inv_count = (ev_current == epoch_q) &&
+        (u_order.late_q == '0 || current_q == u_order.late_epoch_q);
+    table_loads_q = load_q & ~fast_q;
+    for (int e = 0; e < 2; e++) begin
+      logic [DEPTH-1:0] in_epoch;
+      logic [DEPTH-1:0] loaded_in_epoch;
+      logic [CNT_W-1:0] late_count;
+      logic [CNT_W-1:0] counted;
+      logic [CNT_W-1:0] bound_entries;
+      logic [CNT_W-1:0] loaded_entries;
+      in_epoch = issued & (e[0] ? entry_epoch : ~entry_epoch);
+      loaded_in_epoch = '0;
+      for (int ch = 0; ch < 2; ch++) begin
+        if (table_loads_q[ch]) begin
+          loaded_in_epoch[load_index_q[ch]] = in_epoch[load_index_q[ch]];
+        end
+      end
+      late_count = (u_order.late_epoch_q == e[0]) ?
+          CNT_W'(u_order.late_fast_q[0]) + CNT_W'(u_order.late_fast_q[1]) : '0;
+      counted = CNT_W'(u_order.u_epoch.count_q[e]) + CNT_W'(u_order.u_epoch.pending_q[e]);
+      bound_entries = ones(in_epoch);
+      loaded_entries = ones(loaded_in_epoch);
+      if (counted + late_count != bound_entries ||
+          CNT_W'(u_order.u_epoch.pending_q[e]) != loaded_entries ||
+          CNT_W'(ev_recent[e]) != CNT_W'(u_order.u_epoch.pending_q[e]) || ev_bound[e] != counted) begin
+        inv_count = 1'b0;
+      end
+    end
+    if (u_order.u_epoch.prev_empty_q != (u_order.u_epoch.count_q[!ev_current] == '0 &&
+        u_order.u_epoch.pending_q[!ev_current] == '0 &&
+        !(u_order.late_q != '0 && u_order.late_epoch_q != ev_current))) begin
+      inv_count = 1'b0;
+    end
+  end
+
+  // miss-buffer owners: a waiting owner keeps its slot busy, and no two share one
+  logic inv_owner;
+  always_comb begin
+    inv_owner = 1'b1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (valid[i] && state[i] == STATE_WAIT && u_order.owner_q[i]) begin
+        if (!u_slot_env.slot_busy_q[u_order.slot_q[i]]) begin
+          inv_owner = 1'b0;
+        end
+        for (int j = 0; j < DEPTH; j++) begin
+          if (j != i && valid[j] && state[j] == STATE_WAIT && u_order.owner_q[j] &&
+              u_order.slot_q[j] == u_order.slot_q[i]) begin
+            inv_owner = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // the watched entry
+  logic [CNT_W-1:0] watch_older;
+  logic inv_watch;
+  assign watch_older = ones(depend[watch_index]);
+  assign inv_watch = !watching || (valid[watch_index] && issued[watch_index] &&
+      write[watch_index] == watch_channel && entry_id[watch_index] == watch_id &&
+      entry_epoch[watch_index] == watch_epoch && watch_older == watch_ahead);
+
+  a_inv_ids :
+  assert property (@(posedge clk_i) inv_ids);
+
+  a_inv_entries :
+  assert property (@(posedge clk_i) !initialized || inv_entries);
+
+  a_inv_order :
+  assert property (@(posedge clk_i) !initialized || inv_order);
+
+  a_inv_bound :
+  assert property (@(posedge clk_i) !initialized || inv_bound);
+
+  a_inv_count :
+  assert property (@(posedge clk_i) !initialized || inv_count);
+
+  a_inv_owner :
+  assert property (@(posedge clk_i) !initialized || inv_owner);
+
+  a_inv_watch :
+  assert property (@(posedge clk_i) !initialized || inv_watch);
+
+  // Reach of the proof: a flip that leaves an ID with bound transactions in both epochs, and the
+  // previous epoch reported empty in the cycle after its last transaction completes, one that
+  // waited behind an earlier one of its ID, while a later one of that ID stays bound.
+  logic [DEPTH-1:0] crossed;
+  logic [DEPTH-1:0] queued;
+  logic [DEPTH-1:0] crossed_q;
+  logic [DEPTH-1:0] queued_q;
+  logic queued_done_q;
+  logic prev_empty_last_q;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      crossed[i] = issued[i] && entry_epoch[i] == epoch_q &&
+          ((depend[i] & issued & (epoch_q ? ~entry_epoch : entry_epoch)) != '0);
+      queued[i] = issued[i] &&
+          ((depend[i] & issued & (entry_epoch[i] ? entry_epoch : ~entry_epoch)) != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      crossed_q <= '0;
+      queued_q <= '0;
+      queued_done_q <= 1'b0;
+      prev_empty_last_q <= 1'b1;
+    end else begin
+      crossed_q <= (crossed_q | crossed) & valid & ~free_now;
+      queued_q <= (queued_q | queued) & valid & ~free_now;
+      queued_done_q <= ((queued_q | queued) & free_now & issued &
+                        (epoch_q ? ~entry_epoch : entry_epoch)) != '0;
+      prev_empty_last_q <= prev_epoch_empty;
+    end
+  end
+
+  c_both_epochs :
+  cover property (@(posedge clk_i) initialized && crossed != '0);
+
+  c_prev_empty :
+  cover property (@(posedge clk_i) initialized && prev_epoch_empty && !prev_empty_last_q &&
+      queued_done_q && (crossed_q & issued) != '0);
 
   // the previous epoch is reported empty only once its every bound transaction has completed
   a_prev_epoch_empty :

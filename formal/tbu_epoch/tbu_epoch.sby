@@ -3,29 +3,36 @@ counter
 events
 prev_empty
 bind_fresh
+reach
 
 [options]
 counter: mode prove
 bind_fresh: mode prove
-events: mode bmc
-prev_empty: mode bmc
-events: depth 7
-prev_empty: depth 8
+events: mode prove
+prev_empty: mode prove
+events: depth 2
+prev_empty: depth 2
+reach: mode cover
+reach: depth 12
+timeout 900
 
 [engines]
 counter: abc pdr
 bind_fresh: abc pdr
-events: abc bmc3
-prev_empty: abc bmc3
+events: smtbmc yices
+prev_empty: smtbmc yices
+reach: smtbmc yices
 
 [script]
 counter: read_slang --top lgn_tbu_order_epoch_formal lgn_pkg.sv lgn_tbu_order_epoch.sv lgn_tbu_order_epoch_formal.sv
 counter: prep -top lgn_tbu_order_epoch_formal
 ~counter: read_slang --top lgn_tbu_epoch_formal lgn_pkg.sv lgn_tbu_pkg.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_slot_env.sv lgn_tbu_epoch_formal.sv
 ~counter: prep -top lgn_tbu_epoch_formal
-events: chformal -assert -remove c:* c:a_ev_* %d
-prev_empty: chformal -assert -remove c:* c:a_prev_epoch_empty %d
+events: chformal -assert -remove c:* c:a_ev_* c:a_inv_* %u %d
+prev_empty: chformal -assert -remove c:* c:a_prev_epoch_empty c:a_inv_* %u %d
 bind_fresh: chformal -assert -remove c:* c:a_bind_fresh %d
+reach: chformal -assert -remove
+~reach: chformal -cover -remove
 flatten
 memory_map
 setundef -zero -init
