@@ -150,7 +150,8 @@ in the plan, and each row names the test or run that covers it.
        transaction, which is then looked up again. The epoch serves
        only the outstanding counts.
      - ``top_inval`` ReviewCase13HeldThroughTwoSyncs, ``tbu_ind``, ``make model-variants``,
-       ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``)
+       ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``) and
+       prev_empty (``a_prev_epoch_empty``, unbounded)
    * - DR14
      - A request parked on a context miss is marked stale by an
        invalidation. Its directory walk then fills nothing, its replay
