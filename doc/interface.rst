@@ -1901,7 +1901,7 @@ context and the process-table entry). A request that misses in the
 context cache is therefore answered before the context cache has
 issued 3 x (M + 1) directory reads after the miss, where M is the
 number of miss-buffer entries (17, so 54 reads), however many commands
-arrive.
+and port requests arrive.
 
 Where an invalidation takes effect
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2190,6 +2190,16 @@ accept every order.
        drain can end.
    * - Reset and traffic
      - Everything in flight is dropped (see `Reset`_).
+   * - Commands, replays and port requests at the context stage
+     - One operation enters the context stage per cycle. Command-queue
+       operations go first, then context replays, then port requests.
+       A port request that is waiting at the context stage is taken
+       after at most four consecutive operations from the command queue
+       or from context replays. The waiting port request is the one that
+       the arbiter offers to the stage, and it always finds a free entry
+       in the context miss buffer, which has one entry per credit. A
+       waiting command is taken after at most two other operations (a
+       replay and a port request).
    * - Requests of several ports in one cycle
      - The arbiter grants one per cycle among ports holding a credit.
        The order between ports is free, and each port receives its

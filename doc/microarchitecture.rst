@@ -174,7 +174,9 @@ Central pipeline
 One operation enters the pipeline per cycle. Command-queue operations
 go first, then replays from the context miss buffer, then new requests
 from the arbiter. A replay that has waited behind a command goes before
-the next command.
+the next command. A counter of the commands and replays taken while the
+arbiter's request waits moves that request ahead of both once it reaches
+four, and is cleared when the request enters the stage.
 
 Context stage
 ~~~~~~~~~~~~~
