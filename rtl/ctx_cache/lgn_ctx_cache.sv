@@ -20,6 +20,8 @@ module lgn_ctx_cache
 
   localparam int unsigned MB_W = $clog2(CTX_MB_DEPTH);
   localparam int unsigned ENTRY_W = $clog2(CTX_ENTRIES);
+  localparam int unsigned REQ_PASSED_MAX = 4;
+  localparam int unsigned REQ_PASSED_W = $clog2(REQ_PASSED_MAX + 1);
 
   // sizes, never above the package values that fix the shared formats
   if (CTX_ENTRIES < 2 || CTX_ENTRIES > lgn_pkg::CTX_ENTRIES) begin : g_entries_range
@@ -105,6 +107,10 @@ module lgn_ctx_cache
   logic                                   pick_inval;
   logic                                   take_req;
   logic                                   replay_turn;
+  logic     [REQ_PASSED_W-1:0]            req_passed;
+  logic                                   req_turn;
+  logic                                   req_first;
+  logic                                   pick_req;
 
   assign stage_ready = !out_valid || op_out.ready;
 
@@ -126,13 +132,19 @@ module lgn_ctx_cache
 
   // after a command a waiting replay goes first, so a stream of commands cannot hold back the
   // answers of a directory walk
-  assign pick_cmd = cmd_in.valid && cmd_room && !(replay_turn && replay_any);
-  assign pick_replay = !pick_cmd && replay_any;
+  assign pick_cmd = cmd_in.valid && cmd_room && !(replay_turn && replay_any) && !req_first;
+  assign pick_replay = !pick_cmd && replay_any && !req_first;
   assign pick_inval = pick_cmd && (cmd.kind == COP_INVAL);
+
+  // port request after REQ_PASSED_MAX others in a row. req_turn is decoded from the counter flops
+  // alone, to keep the counter off the path from the replay arbiter to the output register.
+  assign req_turn = req_passed == REQ_PASSED_W'(REQ_PASSED_MAX);
+  assign req_first = req_turn && req_in.valid && mb_free_any;
 
   assign take_cmd = pick_cmd && stage_ready;
   assign take_replay = pick_replay && stage_ready;
-  assign take_req = !cmd_in.valid && !replay_any && req_in.valid && stage_ready && mb_free_any;
+  assign pick_req = mb_free_any && (req_turn || (!cmd_in.valid && !replay_any));
+  assign take_req = pick_req && req_in.valid && stage_ready;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -144,8 +156,16 @@ module lgn_ctx_cache
     end
   end
 
-  assign cmd_in.ready = stage_ready && cmd_room && !(replay_turn && replay_any);
-  assign req_in.ready = stage_ready && !cmd_in.valid && !replay_any && mb_free_any;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !req_in.valid || take_req) begin
+      req_passed <= '0;
+    end else if ((take_cmd || take_replay) && !req_turn) begin
+      req_passed <= req_passed + 1'b1;
+    end
+  end
+
+  assign cmd_in.ready = stage_ready && cmd_room && !(replay_turn && replay_any) && !req_first;
+  assign req_in.ready = stage_ready && pick_req;
 
   // context stage
   logic  inval_now;

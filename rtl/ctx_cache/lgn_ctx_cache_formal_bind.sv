@@ -26,5 +26,13 @@ bind lgn_ctx_cache lgn_ctx_cache_formal_chk #(
     .start_idx   (start_idx),
     .start_did   (start_did),
     .start_pid   (start_pid),
-    .mb_req      (mb_req)
+    .mb_req      (mb_req),
+    .req_valid   (req_in.valid),
+    .req_ready   (req_in.ready),
+    .cmd_valid   (cmd_in.valid),
+    .cmd_ready   (cmd_in.ready),
+    .cmd_inval   (cmd.kind == COP_INVAL),
+    .take_cmd    (take_cmd),
+    .take_req    (take_req),
+    .mb_free_any (mb_free_any)
 );

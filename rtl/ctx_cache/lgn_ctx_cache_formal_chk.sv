@@ -30,13 +30,23 @@ module lgn_ctx_cache_formal_chk
     input logic  [         MB_W-1:0] start_idx,
     input logic  [        DID_W-1:0] start_did,
     input logic  [        PID_W-1:0] start_pid,
-    input xreq_t [ CTX_MB_DEPTH-1:0] mb_req
+    input xreq_t [ CTX_MB_DEPTH-1:0] mb_req,
+    input logic                      req_valid,
+    input logic                      req_ready,
+    input logic                      cmd_valid,
+    input logic                      cmd_ready,
+    input logic                      cmd_inval,
+    input logic                      take_cmd,
+    input logic                      take_req,
+    input logic                      mb_free_any
 );
 
   localparam int unsigned TAG_W = STALL_TAG_W + 1;
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned WALK_READS = 3;
   localparam int unsigned MISS_WALKS = CTX_MB_DEPTH;
+  localparam int unsigned REQ_PASSED_MAX = 4;
+  localparam int unsigned CMD_PASSED_MAX = 2;
 
   default clocking cb @(posedge clk_i);
   endclocking
@@ -179,6 +189,36 @@ module lgn_ctx_cache_formal_chk
     assert property (mb_used[i] |-> miss_reads <= int'(WALK_READS * MISS_WALKS))
     else $error("miss in entry %0d waited for %0d directory reads", i, miss_reads);
   end
+
+  // waits at the context stage while the miss buffer has room
+  logic cmd_room;
+  int   req_passed;
+  int   cmd_passed;
+
+  assign cmd_room = cmd_inval || mb_free_any;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !req_valid || req_ready || !mb_free_any) begin
+      req_passed <= 0;
+    end else if (take_cmd || take_replay) begin
+      req_passed <= req_passed + 1;
+    end
+    if (!rst_ni || !cmd_valid || cmd_ready || !cmd_room) begin
+      cmd_passed <= 0;
+    end else if (take_replay || take_req) begin
+      cmd_passed <= cmd_passed + 1;
+    end
+  end
+
+  a_req_wait :
+  assert property (req_valid && mb_free_any && req_passed == int'(REQ_PASSED_MAX) |->
+      !take_cmd && !take_replay)
+  else $error("port request passed over by more than %0d commands or replays", REQ_PASSED_MAX);
+
+  a_cmd_wait :
+  assert property (cmd_valid && cmd_room && cmd_passed == int'(CMD_PASSED_MAX) |->
+      !take_replay && !take_req)
+  else $error("command passed over by more than %0d other operations", CMD_PASSED_MAX);
 
   // a request parks in one entry at a time
   logic [ TAGS-1:0] parked;
