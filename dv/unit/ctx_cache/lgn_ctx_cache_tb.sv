@@ -399,6 +399,13 @@ module lgn_ctx_cache_tb #(
   cmd_op_t cmd_queue[$];
   bit modify_pending = 0;
 
+  // ops that went ahead of a waiting port request, seen as they leave one cycle after entering
+  bit req_was_waiting = 0;
+  int req_ops_passed = 0;
+  bit req_passed_lookup = 0;
+  int most_req_ops_passed = 0;
+  int req_waits_with_lookups = 0;
+
   // predictor bits ever set per entry
   bit ever_first[CTX_ENTRIES];
   bit ever_4k[CTX_ENTRIES];
@@ -538,6 +545,20 @@ module lgn_ctx_cache_tb #(
     mem_req_taken = mem_rd.req_valid && mem_rd.req_ready;
 
     if (sync.ctx_stale) saw_stale = 1;
+
+    if (req_was_waiting && op_out.valid && op_out.ready) begin
+      req_ops_passed++;
+      if (op_out.data.kind == POP_REQ) req_passed_lookup = 1;
+    end
+    if (req_taken) begin
+      if (req_ops_passed > most_req_ops_passed) most_req_ops_passed = req_ops_passed;
+      if (req_passed_lookup) req_waits_with_lookups++;
+    end
+    if (req_taken || !req_in.valid) begin
+      req_ops_passed = 0;
+      req_passed_lookup = 0;
+    end
+    req_was_waiting = req_in.valid && !req_in.ready;
 
     // a new request: expected outcomes now, and with the memory before a pending change
     if (req_taken) begin
@@ -1042,6 +1063,155 @@ module lgn_ctx_cache_tb #(
     op_ready_rate   = 70;
   endtask
 
+  // directed: port requests and commands offered back to back. Each port request may wait for at
+  // most four commands or replays in a row, and each command for at most two other operations.
+  localparam int unsigned REQ_WAIT_OPS = 4;
+  localparam int unsigned CMD_WAIT_OPS = 2;
+
+  function automatic xreq_t keyed_request(int device, logic [PID_W-1:0] pid, int index);
+    xreq_t r;
+    r = random_request(0);
+    r.req.did = dev_did[device];
+    r.req.pid = pid;
+    r.port = PORT_W'(index);
+    r.req.slot = MB_IDX_W'(index / NUM_PORTS);
+    return r;
+  endfunction
+
+  task automatic test_cmd_stream();
+    pipe_op_t op;
+    xreq_t r;
+    cmd_op_t inv;
+    int device;
+    int index;
+    int req_waited;
+    int cmd_waited;
+    int reqs_in_stream;
+    int most_req_waited;
+    int most_cmd_waited;
+    bit cmd_waiting;
+
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    req_rate = 0;
+    inval_rate = 0;
+    modify_rate = 0;
+    pred_rate = 0;
+    allow_pin = 0;
+    op_ready_rate = 100;
+
+    // a warm context, so that every port request leaves the stage at once
+    device = 0;
+    r = keyed_request(device, pid_pool[0], 0);
+    single(r, op);
+    drain(200);
+
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_VA;
+    for (int i = 0; i < 400; i++) send_cmd(inv);
+    repeat (3) step();
+
+    index = 0;
+    req_waited = 0;
+    cmd_waited = 0;
+    reqs_in_stream = 0;
+    most_req_waited = 0;
+    most_cmd_waited = 0;
+    while (cmd_queue.size() > 0) begin
+      if (!req_valid_q && outstanding < MAX_OUTSTANDING) begin
+        r = keyed_request(device, pid_pool[0], index % NUM_TAGS);
+        if (!out_busy[tag_of(r)]) begin
+          req_valid_q = 1;
+          req_data_q  = r;
+          index++;
+        end
+      end
+      cmd_waiting = cmd_valid_q;
+      step();
+      if (req_taken) begin
+        reqs_in_stream++;
+        req_waited = 0;
+      end else if (req_in.valid && cmd_taken) begin
+        req_waited++;
+      end
+      if (cmd_taken || !cmd_waiting) begin
+        cmd_waited = 0;
+      end else if (req_taken) begin
+        cmd_waited++;
+      end
+      if (req_waited > most_req_waited) most_req_waited = req_waited;
+      if (cmd_waited > most_cmd_waited) most_cmd_waited = cmd_waited;
+    end
+    if (most_req_waited > REQ_WAIT_OPS)
+      fail($sformatf("port request waited behind %0d commands", most_req_waited));
+    if (most_cmd_waited > CMD_WAIT_OPS)
+      fail($sformatf("command waited behind %0d port requests", most_cmd_waited));
+    if (reqs_in_stream == 0) fail("no port request entered during the command stream");
+    $display("command stream: %0d port requests taken, waits of %0d commands and %0d requests",
+             reqs_in_stream, most_req_waited, most_cmd_waited);
+    drain(2000);
+  endtask
+
+  // directed: a miss of a cold device parks and replays into a stream of commands, which stops
+  // each of its directory walks, while requests of a warm device are offered between. Every op
+  // that enters leaves one cycle later, except a replay that misses again, so the count of ops
+  // that went ahead of a request can only fall short.
+  task automatic test_replay_stream();
+    pipe_op_t op;
+    xreq_t r;
+    xreq_t cold;
+    cmd_op_t inv;
+    int index;
+
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    req_rate = 0;
+    inval_rate = 0;
+    modify_rate = 0;
+    pred_rate = 0;
+    allow_pin = 0;
+    op_ready_rate = 100;
+    mem_ready_rate = 100;
+    mem_latency_max = 40;
+    r = keyed_request(0, pid_pool[0], 0);
+    single(r, op);
+    drain(200);
+
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_VA;
+    for (int i = 0; i < 600; i++) send_cmd(inv);
+
+    // a request is offered only while the miss buffer has an entry for it, as the credits ensure
+    most_req_ops_passed = 0;
+    req_waits_with_lookups = 0;
+    index = 0;
+    cold = keyed_request(1, pid_pool[0], 0);
+    while (cmd_queue.size() > 0) begin
+      if (!req_valid_q && outstanding < int'(CTX_MB_DEPTH)) begin
+        r = keyed_request(0, pid_pool[0], index % NUM_TAGS);
+        if (!out_busy[tag_of(cold)]) r.req.did = dev_did[1];
+        if (!out_busy[tag_of(r)]) begin
+          req_valid_q = 1;
+          req_data_q  = r;
+          if (r.req.did == dev_did[1]) cold = r;
+          index++;
+        end
+      end
+      step();
+    end
+    if (req_ops_passed > most_req_ops_passed) most_req_ops_passed = req_ops_passed;
+    if (most_req_ops_passed > REQ_WAIT_OPS)
+      fail($sformatf("port request waited behind %0d commands and replays", most_req_ops_passed));
+    if (req_waits_with_lookups == 0) fail("no replay entered while a port request waited");
+    $display("replay stream: %0d waits passed by replays, longest %0d ops", req_waits_with_lookups,
+             most_req_ops_passed);
+    drain(20000);
+    mem_latency_max = 20;
+    mem_ready_rate  = 70;
+  endtask
+
   // directed: a context invalidation a few cycles either side of the end of a directory walk;
   // the request sent after it must see the new context
   task automatic test_inval_timing();
@@ -1123,6 +1293,10 @@ module lgn_ctx_cache_tb #(
     test_inval_timing();
     drain(500);
     expect_idle("invalidation timing");
+    test_cmd_stream();
+    expect_idle("command stream");
+    test_replay_stream();
+    expect_idle("replay stream");
 
     // random traffic in phases of different pressure
     phases = 16;
