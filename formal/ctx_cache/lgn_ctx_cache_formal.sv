@@ -25,6 +25,8 @@ module lgn_ctx_cache_formal
   localparam int unsigned WALK_READS = 3;
   localparam int unsigned MISS_WALKS = MB_DEPTH;
   localparam int unsigned WALKS_W = $clog2(MISS_WALKS + 2);
+  localparam int unsigned REQ_PASSED_MAX = 4;
+  localparam int unsigned CMD_PASSED_MAX = 2;
 
   lgn_cfg_if cfg ();
   lgn_stream_if #(.T(xreq_t)) req_in ();
@@ -270,5 +272,35 @@ module lgn_ctx_cache_formal
 
   a_start_wait :
   assert property (@(posedge clk_i) !initialized || int'(lost_start) < int'(MB_DEPTH));
+
+  // operations taken past a waiting port request or command while the miss buffer has room
+  logic [2:0] req_passed;
+  logic [1:0] cmd_passed;
+  logic       cmd_room;
+  logic       passes_req;
+  logic       passes_cmd;
+
+  assign cmd_room   = cmd_i.kind == COP_INVAL || u_dut.mb_free_any;
+  assign passes_req = u_dut.take_cmd || u_dut.take_replay;
+  assign passes_cmd = u_dut.take_replay || u_dut.take_req;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !req_valid_i || req_in.ready || !u_dut.mb_free_any) begin
+      req_passed <= '0;
+    end else if (passes_req && req_passed != '1) begin
+      req_passed <= req_passed + 1'b1;
+    end
+    if (!rst_ni || !cmd_valid_i || cmd_in.ready || !cmd_room) begin
+      cmd_passed <= '0;
+    end else if (passes_cmd && cmd_passed != '1) begin
+      cmd_passed <= cmd_passed + 1'b1;
+    end
+  end
+
+  a_req_wait :
+  assert property (@(posedge clk_i) !initialized || int'(req_passed) <= int'(REQ_PASSED_MAX));
+
+  a_cmd_wait :
+  assert property (@(posedge clk_i) !initialized || int'(cmd_passed) <= int'(CMD_PASSED_MAX));
 
 endmodule
