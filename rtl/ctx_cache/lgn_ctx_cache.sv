@@ -114,39 +114,17 @@ module lgn_ctx_cache
 
   assign stage_ready = !out_valid || op_out.ready;
 
-  // replay choice, registered
-  logic [CTX_MB_DEPTH-1:0] replay_next;
-  logic [        MB_W-1:0] replay_next_idx;
-  logic                    replay_next_any;
-  logic                    replay_load;
-
-  // the arbiter picks the replay of the next cycle, so its pointer stays off the path into the
-  // stage. A chosen entry stays ready until it replays, and is left out of the next choice.
-  assign replay_load = !replay_any || take_replay;
-
   lgn_rr_arb #(
       .N(CTX_MB_DEPTH)
   ) u_replay_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (mb_ready & ~replay_grant),
-      .advance_i    (replay_load),
-      .grant_o      (replay_next),
-      .grant_index_o(replay_next_idx),
-      .grant_valid_o(replay_next_any)
+      .request_i    (mb_ready),
+      .advance_i    (take_replay),
+      .grant_o      (replay_grant),
+      .grant_index_o(replay_idx),
+      .grant_valid_o(replay_any)
   );
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      replay_grant <= '0;
-      replay_idx   <= '0;
-    end else if (replay_load) begin
-      replay_grant <= replay_next_any ? replay_next : '0;
-      replay_idx   <= replay_next_idx;
-    end
-  end
-
-  assign replay_any = |replay_grant;
 
   // a pin request may park, so it needs a free miss-buffer entry like a new request; the
   // source is chosen without op_out.ready, which only enables the updates and may come late
@@ -158,8 +136,10 @@ module lgn_ctx_cache
   assign pick_replay = !pick_cmd && replay_any && !req_first;
   assign pick_inval = pick_cmd && (cmd.kind == COP_INVAL);
 
-  // port request after REQ_PASSED_MAX others in a row. The count is cleared when the arbiter drops
-  // its request, and a request is held until taken, so req_first leaves out the late req_in.valid.
+  // port request after REQ_PASSED_MAX others in a row. req_turn is decoded from the counter flops
+  // alone, to keep the counter off the path from the replay arbiter to the output register. The
+  // count is cleared when the arbiter drops its request, and a request is held until taken, so
+  // req_first leaves out the late req_in.valid.
   assign req_turn = req_passed == REQ_PASSED_W'(REQ_PASSED_MAX);
   assign req_first = req_turn && mb_free_any;
 

@@ -29,7 +29,6 @@ bind lgn_ctx_cache lgn_ctx_cache_chk #(
     .mb_stale     (mb_stale),
     .mb_ready     (mb_ready),
     .mb_direct    (mb_direct),
-    .replay_grant (replay_grant),
     .mb_req       (mb_req),
     .stage_valid  (stage_valid),
     .hit_vec      (hit_vec),

@@ -34,7 +34,6 @@ module lgn_ctx_cache_chk
     input logic  [CTX_MB_DEPTH-1:0] mb_stale,
     input logic  [CTX_MB_DEPTH-1:0] mb_ready,
     input logic  [CTX_MB_DEPTH-1:0] mb_direct,
-    input logic  [CTX_MB_DEPTH-1:0] replay_grant,
     input xreq_t [CTX_MB_DEPTH-1:0] mb_req,
     input logic                     stage_valid,
     input logic  [ CTX_ENTRIES-1:0] hit_vec,
@@ -136,12 +135,6 @@ module lgn_ctx_cache_chk
   a_start_after_replays :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> mb_ready == '0)
   else $error("directory walk started before the waiters of the last one replayed");
-
-  a_replay_choice :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      replay_grant
-  ) && (replay_grant & ~mb_ready) == '0)
-  else $error("registered replay choice names no single ready entry");
 
   a_direct_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (mb_direct & ~mb_ready) == '0)
