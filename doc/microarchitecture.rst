@@ -176,11 +176,7 @@ go first, then replays from the context miss buffer, then new requests
 from the arbiter. A replay that has waited behind a command goes before
 the next command. A counter of the commands and replays taken while the
 arbiter's request waits moves that request ahead of both once it reaches
-four, and is cleared when the request enters the stage. The replay
-arbiter chooses one cycle ahead into a register, which keeps its
-round-robin pointer off the path into the stage's output register. The
-first replay after a directory walk therefore enters one cycle after the
-walk ends, and the replays that follow go back to back.
+four, and is cleared when the request enters the stage.
 
 Context stage
 ~~~~~~~~~~~~~
