@@ -235,6 +235,52 @@ free again before it can be needed. The queue has a tenth entry for a
 push in the cycle of a pop at that level, which the common FIFO refuses
 while it is full. A dropped fill still sets its size's sticky bit.
 
+Predictor and sticky-bit updates go to the context cache on the update
+port (``pred_out``), which carries at most one update a cycle and has no
+ready signal. An update caused by an event in cycle *t* is on the port
+in cycle *t* + 1 at the earliest. Only two events cause one:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - Event in cycle *t*
+     - On ``pred_out``
+     - Fields
+   * - A 4 KiB or 2 MiB fill is valid on ``fill_in`` and no TLB
+       invalidation passes the stage (``inval_out`` valid) in that
+       cycle. The fill counts whether the queue takes it or drops it.
+     - Cycle *t* + 1, always
+     - ``idx`` is the fill's ``ctx_idx``, and ``set_seen_4k`` or
+       ``set_seen_2m`` is 1 for the fill's size.
+   * - A second probe hits in the set-associative array, that is, its
+       response leaves the compare stage in cycle *t*.
+     - Cycle *t* + 1 or later, as below
+     - ``idx`` is the request's ``pred.idx``, ``set_first`` is 1, and
+       ``first_2m`` is 1 when the probe that hit was the 2 MiB one.
+
+A first-probe hit, a superpage hit, a 1 GiB or 512 GiB fill, and a fill
+in the cycle that an invalidation passes cause no update. The other
+fields of an update are 0.
+
+A sticky update is never delayed. Predictor updates keep the order of
+their hits and wait in a queue of two. In each cycle the new predictor
+update, if any, joins the tail of the queue, and then the oldest one
+leaves unless a fill of another context index causes a sticky update in
+the same cycle. A predictor update that leaves beside a sticky update of
+its own context index is merged with it into one update that carries
+both. So a predictor update appears in the cycle after its hit when none
+waits ahead of it and no fill of another context arrives in the hit
+cycle, and otherwise one cycle after the first cycle in which it is the
+oldest and no such fill arrives. A fill of another context in every
+cycle holds predictor updates back for as long as it lasts.
+
+No update is lost. A second probe leaves its slot only while the queue
+has room for its update besides that of a second probe already in the
+compare stage, so with two updates waiting, or one waiting and a second
+probe in the compare stage, second probes and the operations behind
+them wait at the stage input.
+
 The valid, pinned and PLRU bits of each set are flops with two read
 ports. One reads the fill's set for the victim. The other reads the set
 that the SRAMs read, and its value is registered for the compare stage
