@@ -70,6 +70,7 @@ bind lgn_main_tlb lgn_main_tlb_cover #(
     .pin_limit     (rsp_out.valid && rsp_out.ready && rsp_out.data.req.pin &&
                     rsp_out.data.status == lgn_pkg::XS_PIN_LIMIT),
     .fill_drop(fill_arrive && fill_small && !u_fill_queue.push),
+    .pin_fill_full(fill_arrive && fill_small && u_fill_queue.pin_fill && !u_fill_queue.room),
     .set_hit(set_touch),
     .hit_set(s4_set_q),
     .hit_vmid(s4_op_q.ctx.vmid),

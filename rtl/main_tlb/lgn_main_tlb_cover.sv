@@ -11,6 +11,7 @@ module lgn_main_tlb_cover
     input logic fill_waiting,
     input logic pin_limit,
     input logic fill_drop,
+    input logic pin_fill_full,
 
     // set hits and queued fills, with the guest and process of each
     input logic                 set_hit,
@@ -41,6 +42,11 @@ module lgn_main_tlb_cover
   // a fill finds the queue full and is dropped
   cp_fill_dropped :
   cover property (@(posedge clk_i) disable iff (!rst_ni) fill_drop);
+
+  // the fill that serves a waiting PIN finds the queue full with none leaving, and takes the spare
+  // entry
+  cp_pin_fill_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pin_fill_full);
 
   // a fill carries no process ID, so it takes the one of the last walk sent for its context
   logic [PID_W-1:0] walk_pid_q[2**CTX_IDX_W];

@@ -153,7 +153,7 @@ module lgn_main_tlb_tb #(
   int cover_duplicate = 0;
   int cover_scan_due_full = 0;
   int cover_read_beside_probe = 0;
-  int cover_pin_spare = 0;
+  int cover_pin_full = 0;
 
   // cycles a waiting scan step has gone without the array
   int scan_wait = 0;
@@ -367,7 +367,8 @@ module lgn_main_tlb_tb #(
       cover_hit_under_fill += int'(u_dut.hit && !u_dut.fill_empty);
       cover_duplicate += int'(!$onehot0(u_dut.way_hit));
       cover_read_beside_probe += int'(u_dut.to_probe && u_dut.op_read && (u_dut.in_set == '0));
-      cover_pin_spare += int'(int'(u_dut.fill_count) > FILL_DEPTH);
+      cover_pin_full += int'(u_dut.fill_arrive && u_dut.fill_small &&
+                             u_dut.u_fill_queue.pin_fill && !u_dut.u_fill_queue.room);
       if (u_dut.u_inval.step_request_o) begin
         if (scan_wait == SCAN_MIN_PERIOD - 1 && fill_if.valid &&
             int'(u_dut.fill_count) >= FILL_DEPTH - 1) begin
@@ -1284,6 +1285,7 @@ module lgn_main_tlb_tb #(
 
   // an answer held by the router leaves before an invalidation behind it passes, or is stale
   task automatic test_held_answer();
+    int rsp_full_before;
     lookup(0, vpn_at(0, 'h0300), EXPECT_ANY);
     wait_idle();
     for (int scope = 0; scope < 2; scope++) begin
@@ -1295,6 +1297,22 @@ module lgn_main_tlb_tb #(
       rsp_ready_pct = 100;
       wait_idle();
     end
+
+    // a first-probe hit overtakes a second probe while the router holds off, so two answers wait
+    lookup(0, vpn_at(2, 'h0_0500), EXPECT_ANY);
+    lookup(0, vpn_at(0, 'h0301), EXPECT_ANY);
+    wait_idle();
+    rsp_full_before = cover_rsp_full;
+    rsp_ready_pct = 0;
+    pred_override = 'b011;
+    lookup(0, vpn_at(2, 'h0_0501), EXPECT_HIT);
+    lookup(0, vpn_at(0, 'h0301), EXPECT_HIT);
+    repeat (20) @(posedge clk);
+    pred_override = -1;
+    rsp_ready_pct = 100;
+    wait_idle();
+    if (cover_rsp_full == rsp_full_before)
+      fail("two held answers did not fill the response buffer");
   endtask
 
   // lookups every cycle, many with second probes, and fills at two in three cycles keep the
@@ -1409,22 +1427,31 @@ module lgn_main_tlb_tb #(
   // busy. A fill may be dropped when the queue is full, at most one in each four cycles, since the
   // array then serves a fill in every cycle but the one of a due scan step. The first fill that
   // serves a PIN waiting for its walk is never dropped, so the PIN sent again hits and pins.
+  // The PIN's fill is sent one scan period after a drop, so that in every round it meets the
+  // queue full with no fill written; the drop is read from the design only to time the stimulus.
   task automatic test_fill_burst();
     localparam int BURST = 48;
+    localparam int ROUNDS = 8;
     logic [VPN_W-1:0] pin_page;
     tlb_entry_t e;
+    tlb_entry_t pin_entry;
     int walks_before;
     int dropped;
     int dropped_total;
+    int pin_full_before;
+    int pin_full_rounds;
+    bit pin_sent;
     dropped_total = 0;
-    for (int offset = 0; offset < 4; offset++) begin
+    pin_full_rounds = 0;
+    for (int round = 0; round < ROUNDS; round++) begin
       inval(inval_of(INV_ALL, 0));
       wait_idle();
       for (int k = 0; k < 4; k++) lookup(1, vpn_at(0, 'h20 + k), EXPECT_ANY);
       lookup(1, vpn_at(2, 'h0_0600), EXPECT_ANY);
       wait_idle();
       walker_on = 0;
-      pin_page  = vpn_at(0, 'h40 + 24 + offset);
+      pin_page  = vpn_at(0, 'h40 + BURST + round);
+      void'(page_table(0, TAG_VPN_W'(pin_page), pin_entry));
 
       // a scan under load, and the PIN misses behind it
       walks_before = walks_seen;
@@ -1436,12 +1463,26 @@ module lgn_main_tlb_tb #(
       end
       while (walks_seen == walks_before) @(posedge clk);
 
-      // the burst, the PIN's own page among the others
+      // the burst, with the PIN's fill timed to the next full cycle after the first drop
+      pin_full_before = cover_pin_full;
       for (int k = 0; k < BURST; k++) begin
         void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h40 + k)), e));
         fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + k, walked: now});
       end
+      pin_sent = 0;
+      for (int c = 0; c < BURST && !pin_sent; c++) begin
+        @(posedge clk);
+        if (u_dut.fill_arrive && u_dut.fill_small && !u_dut.u_fill_queue.push) begin
+          fill_jobs.push_front('{fill: '{entry: pin_entry, ctx_idx: 0},
+                               due: now + SCAN_MIN_PERIOD - 1, walked: now});
+          pin_sent = 1;
+        end
+      end
+      if (!pin_sent) begin
+        fill_jobs.push_back('{fill: '{entry: pin_entry, ctx_idx: 0}, due: now, walked: now});
+      end
       wait_idle();
+      if (cover_pin_full > pin_full_before) pin_full_rounds++;
 
       // the PIN is sent again by its command queue and finds its entry
       lookup(0, pin_page, EXPECT_HIT, -1, acc(), 1);
@@ -1455,8 +1496,8 @@ module lgn_main_tlb_tb #(
       wait_idle();
       dropped = walks_seen - walks_before;
       dropped_total += dropped;
-      if (dropped > (BURST + 3) / 4) begin
-        fail($sformatf("%0d of %0d fills of a burst dropped", dropped, BURST));
+      if (dropped > (BURST + 1 + 3) / 4) begin
+        fail($sformatf("%0d of %0d fills of a burst dropped", dropped, BURST + 1));
       end
 
       // a dropped fill costs only the walk after its next miss
@@ -1466,10 +1507,12 @@ module lgn_main_tlb_tb #(
       for (int k = 0; k < BURST; k++) lookup(0, vpn_at(0, 'h40 + k), EXPECT_HIT, 1);
       wait_idle();
     end
-    $display("fill bursts: %0d of %0d fills dropped, %0d cycles with a PIN's fill past the depth",
-             dropped_total, 4 * BURST, cover_pin_spare);
+    $display("fill bursts: %0d of %0d fills dropped, %0d of %0d PIN fills met a full queue",
+             dropped_total, ROUNDS * BURST, pin_full_rounds, ROUNDS);
     if (dropped_total == 0) fail("no fill of the bursts found the queue full");
-    if (cover_pin_spare == 0) fail("no PIN's fill found the queue full");
+    if (pin_full_rounds != ROUNDS) begin
+      fail($sformatf("%0d of %0d PIN fills met a full queue", pin_full_rounds, ROUNDS));
+    end
     inval(inval_of(INV_ALL, 0));
     wait_idle();
   endtask
