@@ -50,7 +50,8 @@ in the plan, and each row names the test or run that covers it.
        match on it. Stage-2 invalidations scan, and stage-1 address
        invalidations scan while split entries may exist.
      - ``top_inval`` ReviewCase3SplitSuperpage, ``main_tlb_unit``,
-       ``make formal`` ``main_tlb`` gone (``a_covered_gone``, bounded)
+       ``make formal`` ``main_tlb`` gone (``a_covered_gone``, unbounded,
+       with its helper tasks and the cover task ``gone_cover``)
    * - DR4
      - A request reads the old context just before a context
        invalidation, or waits in the walker queue with it. It later

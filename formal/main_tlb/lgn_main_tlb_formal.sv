@@ -198,6 +198,220 @@ module lgn_main_tlb_formal
       rsp_out.data.entry
   ));
 
+  // helper invariants of the gone proof, which tie the tracker to the design's state
+  localparam int unsigned SET_W = $clog2(TLB_SETS);
+  localparam int unsigned FILL_SLOTS = TLB_FILLQ_DEPTH + 2;
+  localparam int unsigned FILL_PTR_W = $clog2(FILL_SLOTS);
+  localparam int unsigned RSP_PTR_W = $clog2(RSP_BUF_DEPTH);
+
+  // encodings of the scan's phase and walk states
+  localparam logic [1:0] PH_ACCEPTED = 2'd1;
+  localparam logic [1:0] PH_ACTIVE = 2'd2;
+  localparam logic [1:0] WALK_PROBE = 2'd1;
+  localparam logic [1:0] WALK_SCAN = 2'd2;
+
+  function automatic logic [SET_W-1:0] home_set(input tlb_entry_t entry);
+    return SET_W'(set_index(entry.vpn[$bits(index_vpn_t)-1:0], entry.size));
+  endfunction
+
+  function automatic logic split(input tlb_entry_t entry);
+    return entry.kind == KIND_NESTED && entry.s1_size > entry.size;
+  endfunction
+
+  function automatic logic at_home(input tlb_entry_t entry, input logic [SET_W-1:0] set,
+                                   input logic split_seen);
+    return home_set(entry) == set && entry.size inside {PAGE_4K, PAGE_2M} &&
+        (!split(entry) || split_seen);
+  endfunction
+
+  function automatic inval_t key_inval(input inval_key_t key);
+    inval_t inval;
+    inval = '0;
+    inval.scope = key.scope;
+    inval.asid_valid = key.asid_valid;
+    inval.vmid = key.vmid;
+    inval.asid = key.asid;
+    inval.vpn = key.vpn;
+    return inval;
+  endfunction
+
+  // array rows, as the macros hold them
+  tlb_entry_t row_entry [TLB_SETS] [TLB_WAYS];
+  tlb_entry_t read_entry[TLB_WAYS];
+
+  for (genvar w = 0; w < TLB_WAYS; w++) begin : g_row
+    for (genvar s = 0; s < TLB_SETS; s++) begin : g_set
+      assign row_entry[s][w] =
+          tlb_entry_t'(u_dut.u_sets.g_way[w].g_macro[0].u_sram.mem[s][ENTRY_W-1:0]);
+    end
+    assign read_entry[w] = u_dut.way_data[w];
+  end
+
+  // scan position: sets still to be stepped or compared by the active invalidation
+  logic [SET_W-1:0] probe_set_4k;
+  logic [SET_W-1:0] probe_set_2m;
+  logic [TLB_SETS-1:0] pending;
+  logic filter;
+  logic filter_covers;
+
+  assign filter = u_dut.u_inval.filter_q;
+  assign filter_covers = covered(key_inval(u_dut.u_inval.inval_q));
+  assign probe_set_4k = SET_W'(set_index(
+      u_dut.u_inval.inval_q.vpn[$bits(index_vpn_t)-1:0], PAGE_4K
+  ));
+  assign probe_set_2m = SET_W'(set_index(
+      u_dut.u_inval.inval_q.vpn[$bits(index_vpn_t)-1:0], PAGE_2M
+  ));
+
+  always_comb begin
+    for (int s = 0; s < TLB_SETS; s++) begin
+      pending[s] = (u_dut.u_inval.compare_q && u_dut.u_inval.compare_set_q == SET_W'(s)) ||
+          (u_dut.u_inval.step_pending_q && (u_dut.u_inval.walk_q == WALK_SCAN ?
+          SET_W'(s) >= u_dut.u_inval.next_set_q : (SET_W'(s) == probe_set_2m ||
+          (!u_dut.u_inval.probe_second_q && SET_W'(s) == probe_set_4k))));
+    end
+  end
+
+  // watched entries in the array: only in sets the active invalidation has still to clear
+  logic [TLB_SETS-1:0] set_gone_ok;
+  logic [TLB_SETS-1:0] set_home_ok;
+
+  always_comb begin
+    for (int s = 0; s < TLB_SETS; s++) begin
+      set_gone_ok[s] = 1'b1;
+      set_home_ok[s] = 1'b1;
+      for (int w = 0; w < TLB_WAYS; w++) begin
+        if (u_dut.u_sets.valid_q[s][w]) begin
+          if (gone && watched(row_entry[s][w]) && !(filter && filter_covers && pending[s])) begin
+            set_gone_ok[s] = 1'b0;
+          end
+          if (!at_home(row_entry[s][w], SET_W'(s), u_dut.split_q)) begin
+            set_home_ok[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_gone_array :
+  assert property (@(posedge clk_i) !initialized || &set_gone_ok);
+
+  a_gone_home :
+  assert property (@(posedge clk_i) !initialized || &set_home_ok);
+
+  // the row read for the compare stage or the scan compare is the row of the macros
+  logic read_live;
+  logic read_same;
+
+  assign read_live = (u_dut.s4_valid_q && u_dut.s4_read_q) || u_dut.u_inval.compare_q;
+
+  always_comb begin
+    read_same = u_dut.u_sets.read_valid_q == u_dut.u_sets.valid_q[u_dut.u_sets.read_set_q];
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      read_same = read_same && read_entry[w] == row_entry[u_dut.u_sets.read_set_q][w];
+    end
+  end
+
+  a_gone_read :
+  assert property (@(posedge clk_i) !initialized || !read_live || (read_same &&
+      (!u_dut.u_inval.compare_q || u_dut.u_inval.compare_set_q == u_dut.u_sets.read_set_q) &&
+      (!(u_dut.s4_valid_q && u_dut.s4_read_q) || u_dut.s4_set_q == u_dut.u_sets.read_set_q)));
+
+  // scan state: the filter is on from the start through the compare of the last step
+  a_gone_scan :
+  assert property (@(posedge clk_i) !initialized ||
+      ((!filter || u_dut.u_inval.phase_q == PH_ACTIVE) &&
+       (!filter || u_dut.u_inval.walk_q inside {WALK_SCAN, WALK_PROBE}) &&
+       (!filter || u_dut.u_inval.step_pending_q ||
+        (u_dut.u_inval.compare_q && u_dut.u_inval.compare_last_q)) &&
+       (!u_dut.u_inval.step_pending_q || filter) &&
+       (!u_dut.u_inval.compare_q || filter) &&
+       (!(u_dut.u_inval.compare_q && u_dut.u_inval.compare_last_q) ||
+        !u_dut.u_inval.step_pending_q)));
+
+  // an invalidation in the compare stage was accepted alone
+  a_gone_inval_stage :
+  assert property (@(posedge clk_i) !initialized || !u_dut.inval_now ||
+      (u_dut.u_inval.phase_q == PH_ACCEPTED && !filter &&
+       !u_dut.u_inval.compare_q && !u_dut.u_inval.step_pending_q));
+
+  // queues: pointers agree with the count, queued fills carry their own set, and no watched entry
+  // waits in the fill queue, the superpage array or the response buffer
+  logic fill_queue_ok;
+  logic fill_queue_home_ok;
+  logic rsp_buffer_ok;
+  logic rsp_buffer_count_ok;
+  logic superpage_ok;
+
+  always_comb begin
+    fill_queue_ok = 1'b1;
+    fill_queue_home_ok = u_dut.u_fill_queue.u_fifo.count <= FILL_SLOTS &&
+        u_dut.u_fill_queue.u_fifo.write_ptr ==
+        FILL_PTR_W'(u_dut.u_fill_queue.u_fifo.read_ptr + u_dut.u_fill_queue.u_fifo.count);
+    for (int i = 0; i < FILL_SLOTS; i++) begin
+      if (FILL_PTR_W'(FILL_PTR_W'(i) - u_dut.u_fill_queue.u_fifo.read_ptr) <
+          u_dut.u_fill_queue.u_fifo.count) begin
+        if (gone && watched(u_dut.u_fill_queue.u_fifo.mem[i].entry)) begin
+          fill_queue_ok = 1'b0;
+        end
+        if (!at_home(
+                u_dut.u_fill_queue.u_fifo.mem[i].entry, u_dut.u_fill_queue.u_fifo.mem[i].set, 1'b1
+            )) begin
+          fill_queue_home_ok = 1'b0;
+        end
+      end
+    end
+    rsp_buffer_ok = 1'b1;
+    rsp_buffer_count_ok = u_dut.u_rsp_buf.count <= RSP_BUF_DEPTH &&
+        u_dut.u_rsp_buf.write_ptr == RSP_PTR_W'(u_dut.u_rsp_buf.read_ptr + u_dut.u_rsp_buf.count);
+    for (int i = 0; i < RSP_BUF_DEPTH; i++) begin
+      if (RSP_PTR_W'(RSP_PTR_W'(i) - u_dut.u_rsp_buf.read_ptr) < u_dut.u_rsp_buf.count &&
+          gone && u_dut.u_rsp_buf.mem[i].kind == CRSP_XLATE &&
+          u_dut.u_rsp_buf.mem[i].status inside {XS_OK, XS_PIN_LIMIT} &&
+          watched(
+              u_dut.u_rsp_buf.mem[i].entry
+          )) begin
+        rsp_buffer_ok = 1'b0;
+      end
+    end
+    superpage_ok = 1'b1;
+    for (int i = 0; i < SP_ENTRIES; i++) begin
+      if (gone && u_dut.u_superpage.valid_q[i] && watched(u_dut.u_superpage.entry_q[i])) begin
+        superpage_ok = 1'b0;
+      end
+    end
+  end
+
+  a_gone_fill_home :
+  assert property (@(posedge clk_i) !initialized || fill_queue_home_ok);
+
+  a_gone_rsp_count :
+  assert property (@(posedge clk_i) !initialized || rsp_buffer_count_ok);
+
+  a_gone_fill_queue :
+  assert property (@(posedge clk_i) !initialized || fill_queue_ok);
+
+  a_gone_rsp_buffer :
+  assert property (@(posedge clk_i) !initialized || rsp_buffer_ok);
+
+  a_gone_superpage :
+  assert property (@(posedge clk_i) !initialized || superpage_ok);
+
+  // a resolved request in the compare stage came from the context stage as it is
+  a_gone_resolved :
+  assert property (@(posedge clk_i) !initialized || !u_dut.s4_valid_q ||
+      u_dut.s4_op_q.kind != POP_REQ || !u_dut.s4_op_q.resolved ||
+      u_dut.s4_op_q.status != XS_PIN_LIMIT);
+
+  // second-probe slots fill from the bottom and hold lookups only
+  a_gone_probe_slots :
+  assert property (@(posedge clk_i) !initialized ||
+      ((u_dut.probe_valid_q[0] || !u_dut.probe_valid_q[1]) &&
+       (!u_dut.probe_valid_q[0] ||
+        (u_dut.probe_op_q[0].kind == POP_REQ && !u_dut.probe_op_q[0].resolved)) &&
+       (!u_dut.probe_valid_q[1] ||
+        (u_dut.probe_op_q[1].kind == POP_REQ && !u_dut.probe_op_q[1].resolved))));
+
   // an invalidation passes alone, so every request behind it entered after it
   a_inval_alone :
   assert property (@(posedge clk_i) !initialized || !inval_out.valid ||
@@ -236,5 +450,47 @@ module lgn_main_tlb_formal
   assert property (@(posedge clk_i) !initialized || !u_dut.u_superpage.fill_i ||
       !u_dut.u_superpage.grant_valid ||
       (u_dut.u_superpage.pinned_q & u_dut.u_superpage.grant) == '0);
+
+  // hard case: a scan held back by lookups, then a lookup of the covered page that reads the
+  // watched entry before its set is scanned, and one after the invalidation has reported done
+  logic held;
+  logic done_seen;
+  logic watched_read;
+  logic watched_lookup;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !gone) begin
+      held <= 1'b0;
+      done_seen <= 1'b0;
+    end else begin
+      if (u_dut.u_inval.step_pending_q && !u_dut.scan_go && (u_dut.probe_go || u_dut.op_read)) begin
+        held <= 1'b1;
+      end
+      if (held && u_dut.sync.inval_done) begin
+        done_seen <= 1'b1;
+      end
+    end
+  end
+
+  assign watched_lookup = u_dut.s4_lookup && u_dut.s4_read_q &&
+      u_dut.s4_key.kind == watch_kind && u_dut.s4_key.vmid == watch_vmid &&
+      (watch_kind == KIND_S2 || watch_global || u_dut.s4_key.asid == watch_asid) &&
+      holds(
+      u_dut.s4_key.vpn, watch_size
+  );
+
+  always_comb begin
+    watched_read = 1'b0;
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      watched_read = watched_read || (u_dut.way_valid[w] && watched(read_entry[w]));
+    end
+  end
+
+  c_held_filtered :
+  cover property (@(posedge clk_i) initialized && rst_ni && gone && held && watched_lookup &&
+      watched_read);
+
+  c_held_done :
+  cover property (@(posedge clk_i) initialized && rst_ni && gone && done_seen && watched_lookup);
 
 endmodule
