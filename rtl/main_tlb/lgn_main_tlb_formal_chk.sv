@@ -239,14 +239,16 @@ module lgn_main_tlb_formal_chk
   endfunction
 
   // macro contents, written by fills
-  tlb_entry_t shadow[int];
+  tlb_entry_t shadow[TLB_SETS][TLB_WAYS];
+  logic [TLB_WAYS-1:0] shadow_written[TLB_SETS];
   logic read_live;
 
   assign read_live = lookup_read || scan_compare;
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && set_fill) begin
-      shadow[int'(fill_set)*TLB_WAYS+int'(fill_way)] <= fill_entry;
+      shadow[fill_set][fill_way] <= fill_entry;
+      shadow_written[fill_set][fill_way] <= 1'b1;
     end
   end
 
@@ -260,9 +262,7 @@ module lgn_main_tlb_formal_chk
     read_gone = 1'b1;
     for (int w = 0; w < TLB_WAYS; w++) begin
       if (read_valid[w]) begin
-        if (!shadow.exists(
-                int'(read_set) * TLB_WAYS + w
-            ) || shadow[int'(read_set)*TLB_WAYS+w] != read_data[w]) begin
+        if (!shadow_written[read_set][w] || shadow[read_set][w] != read_data[w]) begin
           read_same = 1'b0;
         end
         if (home_set(
@@ -325,12 +325,13 @@ module lgn_main_tlb_formal_chk
   else $error("second-probe slots out of order or holding no lookup");
 
   a_gone_rsp_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_count <= RSP_BUF_DEPTH &&
-      rsp_write_ptr == 1'(rsp_read_ptr + rsp_count))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_count <= RSP_COUNT_W'(RSP_BUF_DEPTH) && rsp_write_ptr == 1'(rsp_read_ptr + rsp_count))
   else $error("response buffer pointers disagree with its count");
 
   logic sp_gone;
   logic rsp_gone;
+  logic held_entry;
 
   always_comb begin
     sp_gone = 1'b1;
@@ -341,11 +342,10 @@ module lgn_main_tlb_formal_chk
     end
     rsp_gone = 1'b1;
     for (int i = 0; i < RSP_BUF_DEPTH; i++) begin
-      if (1'(i - int'(rsp_read_ptr)) < rsp_count && rsp_slots[i].kind == CRSP_XLATE &&
-          rsp_slots[i].status inside {XS_OK, XS_PIN_LIMIT} &&
-          rsp_slots[i].entry.kind != KIND_BYPASS && !kept(
-              rsp_slots[i].entry
-          )) begin
+      held_entry = RSP_COUNT_W'(1'(i - int'(rsp_read_ptr))) < rsp_count &&
+          rsp_slots[i].kind == CRSP_XLATE && rsp_slots[i].status inside {XS_OK, XS_PIN_LIMIT} &&
+          rsp_slots[i].entry.kind != KIND_BYPASS;
+      if (held_entry && !kept(rsp_slots[i].entry)) begin
         rsp_gone = 1'b0;
       end
     end
