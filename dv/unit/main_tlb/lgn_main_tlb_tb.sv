@@ -154,6 +154,16 @@ module lgn_main_tlb_tb #(
   int cover_scan_due_full = 0;
   int cover_read_beside_probe = 0;
   int cover_pin_full = 0;
+  int cover_guess_merged = 0;
+
+  // update port model: predictor updates waiting in hit order, and the update due next cycle
+  typedef struct {
+    logic [CTX_IDX_W-1:0] idx;
+    logic first_2m;
+  } guess_rec_t;
+  guess_rec_t port_guesses[$];
+  bit port_expect_valid = 0;
+  pred_update_t port_expect;
 
   // cycles a waiting scan step has gone without the array
   int scan_wait = 0;
@@ -367,6 +377,7 @@ module lgn_main_tlb_tb #(
       cover_hit_under_fill += int'(u_dut.hit && !u_dut.fill_empty);
       cover_duplicate += int'(!$onehot0(u_dut.way_hit));
       cover_read_beside_probe += int'(u_dut.to_probe && u_dut.op_read && (u_dut.in_set == '0));
+      cover_guess_merged += int'(u_dut.guess_take_head && u_dut.sticky);
       cover_pin_full += int'(u_dut.fill_arrive && u_dut.fill_small &&
                              u_dut.u_fill_queue.pin_fill && !u_dut.u_fill_queue.room);
       if (u_dut.u_inval.step_request_o) begin
@@ -392,6 +403,8 @@ module lgn_main_tlb_tb #(
       end
     end
     if (!rst_n) begin
+      port_guesses.delete();
+      port_expect_valid = 0;
       if (op_if.ready) fail("op_in ready during reset");
       if (!hold_op_in_reset) op_valid <= 1'b0;
       fill_valid <= 1'b0;
@@ -438,6 +451,40 @@ module lgn_main_tlb_tb #(
         end
         break;
       end
+    end
+  endtask
+
+  // update port: a sticky update in the cycle after its fill, and predictor updates in hit order,
+  // the oldest leaving unless a fill of another context arrives. Second-probe hits are read from
+  // the design, the port's answer to them is not.
+  task automatic check_update_port();
+    bit sticky;
+    if (pred_if.valid != port_expect_valid ||
+        (port_expect_valid && pred_if.data != port_expect)) begin
+      fail($sformatf("update port %p (valid %0d), expected %p (valid %0d)", pred_if.data,
+                     pred_if.valid, port_expect, port_expect_valid));
+    end
+    sticky = fill_if.valid && !inval_if.valid &&
+        fill_if.data.entry.size inside {PAGE_4K, PAGE_2M};
+    if (u_dut.hit && u_dut.s4_second_q) begin
+      port_guesses.push_back('{idx: u_dut.s4_op_q.pred.idx, first_2m: u_dut.s4_size_q == PAGE_2M});
+    end
+    port_expect = '0;
+    port_expect_valid = sticky;
+    if (sticky) begin
+      port_expect.idx = fill_if.data.ctx_idx;
+      port_expect.set_seen_4k = fill_if.data.entry.size == PAGE_4K;
+      port_expect.set_seen_2m = fill_if.data.entry.size == PAGE_2M;
+    end
+    if (port_guesses.size() > 0 && (!sticky || port_guesses[0].idx == fill_if.data.ctx_idx)) begin
+      port_expect_valid = 1;
+      port_expect.idx = port_guesses[0].idx;
+      port_expect.set_first = 1;
+      port_expect.first_2m = port_guesses[0].first_2m;
+      void'(port_guesses.pop_front());
+    end
+    if (port_guesses.size() > lgn_main_tlb_pkg::GUESS_DEPTH) begin
+      fail($sformatf("%0d predictor updates waiting", port_guesses.size()));
     end
   endtask
 
@@ -517,6 +564,8 @@ module lgn_main_tlb_tb #(
     end
 
     if (credit_if.valid) credits_seen[credit_if.data.port]++;
+
+    check_update_port();
 
     if (pred_if.valid) begin
       if (pred_if.data.set_seen_4k) begin
@@ -1400,6 +1449,7 @@ module lgn_main_tlb_tb #(
   // every hit still moves its own predictor
   task automatic test_guesses_beside_fills();
     int moves_before;
+    int merged_before;
     tlb_entry_t e;
     lookup(0, vpn_at(2, 'h0_0400), EXPECT_ANY);
     lookup(1, vpn_at(2, 'h0_0600), EXPECT_ANY);
@@ -1419,6 +1469,24 @@ module lgn_main_tlb_tb #(
     if (guesses_seen - moves_before != 60) begin
       fail($sformatf("%0d predictor moves for 60 second-probe hits", guesses_seen - moves_before));
     end
+
+    // fills of the hits' own contexts between those of another let waiting updates leave merged
+    moves_before = guesses_seen;
+    merged_before = cover_guess_merged;
+    for (int r = 0; r < 60; r++) begin
+      lookup(r % 2, vpn_at(2, ((r % 2) ? 'h0_0600 : 'h0_0400) + 16 + r % 16), EXPECT_HIT);
+    end
+    for (int k = 0; k < 60; k++) begin
+      int c;
+      c = (k % 4 < 2) ? 2 : k % 2;
+      void'(page_table(c, TAG_VPN_W'(vpn_at(0, 'h380 + k)), e));
+      fill_jobs.push_back('{fill: '{entry: e, ctx_idx: c}, due: now + 2 + k, walked: now + 2 + k});
+    end
+    wait_idle();
+    if (guesses_seen - moves_before != 60) begin
+      fail($sformatf("%0d predictor moves for 60 second-probe hits", guesses_seen - moves_before));
+    end
+    if (cover_guess_merged == merged_before) fail("no waiting predictor update left merged");
     pred_override = -1;
     walker_on = 1;
   endtask
