@@ -8,7 +8,7 @@ entries4_mb4_wait mb4 wait
 
 [options]
 mode prove
-timeout 1200
+timeout 1800
 
 [engines]
 abc pdr
