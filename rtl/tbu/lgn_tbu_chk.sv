@@ -2,25 +2,35 @@ module lgn_tbu_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
 #(
-    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
-    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
-    localparam int unsigned TBL_COUNT_W   = $clog2(TBL_DEPTH + 1)
+    parameter  int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
+    localparam int unsigned TBL_COUNT_W    = $clog2(TBL_DEPTH + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // downstream address and data outputs
-    input logic            dn_ar_valid,
-    input logic            dn_ar_ready,
-    input logic [PA_W-1:0] dn_ar_addr,
-    input logic [ID_W-1:0] dn_ar_id,
-    input logic            dn_aw_valid,
-    input logic            dn_aw_ready,
-    input logic [PA_W-1:0] dn_aw_addr,
-    input logic [ID_W-1:0] dn_aw_id,
-    input logic            dn_w_valid,
-    input logic            dn_w_ready,
-    input logic            dn_w_last,
+    input logic             dn_ar_valid,
+    input logic             dn_ar_ready,
+    input logic [ PA_W-1:0] dn_ar_addr,
+    input logic [ ID_W-1:0] dn_ar_id,
+    input logic [LEN_W-1:0] dn_ar_len,
+    input logic             dn_aw_valid,
+    input logic             dn_aw_ready,
+    input logic [ PA_W-1:0] dn_aw_addr,
+    input logic [ ID_W-1:0] dn_aw_id,
+    input logic             dn_w_valid,
+    input logic             dn_w_ready,
+    input logic             dn_w_last,
+
+    // downstream responses
+    input logic            dn_r_valid,
+    input logic            dn_r_ready,
+    input logic [ID_W-1:0] dn_r_id,
+    input logic            dn_r_last,
+    input logic            dn_b_valid,
+    input logic            dn_b_ready,
+    input logic [ID_W-1:0] dn_b_id,
 
     // upstream responses
     input logic            up_r_valid,
@@ -110,5 +120,104 @@ module lgn_tbu_chk
 
   assert property (rsp_valid && (rsp_kind == TRSP_XLATE) |-> !req_valid || (req.slot != rsp_slot))
   else $error("answer for a request not yet accepted");
+
+  // Downstream slave rules of AXI4, which the order proof assumes. A write is answerable once
+  // both its AW and its last W beat are taken, and W bursts may run ahead of their AW.
+  typedef struct {
+    logic [ID_W-1:0]  id;
+    logic [LEN_W-1:0] len;
+  } dn_read_t;
+
+  dn_read_t dn_reads[$];
+  logic [ID_W-1:0] dn_w_waiting[$];
+  logic [ID_W-1:0] dn_b_owed[$];
+  int unsigned dn_w_early;
+  int unsigned dn_r_beats[2**ID_W];
+
+  logic dn_r_fire;
+  logic dn_r_open;
+  logic dn_r_last_ok;
+  logic dn_b_open;
+  int dn_r_index;
+  int dn_b_index;
+
+  assign dn_r_fire = dn_r_valid && dn_r_ready;
+
+  always_comb begin
+    dn_r_index = -1;
+    for (int k = dn_reads.size() - 1; k >= 0; k--) begin
+      if (dn_reads[k].id == dn_r_id) begin
+        dn_r_index = k;
+      end
+    end
+    dn_r_open = dn_r_index >= 0;
+    dn_r_last_ok = dn_r_open &&
+        (dn_r_last == (dn_r_beats[dn_r_id] == int'(dn_reads[dn_r_index].len)));
+    dn_b_index = -1;
+    for (int k = dn_b_owed.size() - 1; k >= 0; k--) begin
+      if (dn_b_owed[k] == dn_b_id) begin
+        dn_b_index = k;
+      end
+    end
+    dn_b_open = dn_b_index >= 0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dn_reads.delete();
+      dn_w_waiting.delete();
+      dn_b_owed.delete();
+      dn_w_early <= 0;
+      for (int id = 0; id < 2 ** ID_W; id++) begin
+        dn_r_beats[id] <= 0;
+      end
+    end else begin
+      automatic int unsigned w_early = dn_w_early;
+
+      // read bursts
+      if (dn_r_fire && dn_r_open) begin
+        dn_r_beats[dn_r_id] <= dn_r_last ? 0 : dn_r_beats[dn_r_id] + 1;
+        if (dn_r_last) begin
+          dn_reads.delete(dn_r_index);
+        end
+      end
+      if (dn_ar_valid && dn_ar_ready) begin
+        dn_reads.push_back('{dn_ar_id, dn_ar_len});
+      end
+
+      // writes: pair each AW with its W burst in order
+      if (dn_b_valid && dn_b_ready && dn_b_open) begin
+        dn_b_owed.delete(dn_b_index);
+      end
+      if (dn_aw_valid && dn_aw_ready) begin
+        if (w_early != 0) begin
+          w_early--;
+          dn_b_owed.push_back(dn_aw_id);
+        end else begin
+          dn_w_waiting.push_back(dn_aw_id);
+        end
+      end
+      if (dn_w_valid && dn_w_ready && dn_w_last) begin
+        if (dn_w_waiting.size() != 0) begin
+          dn_b_owed.push_back(dn_w_waiting.pop_front());
+        end else begin
+          w_early++;
+        end
+      end
+      dn_w_early <= w_early;
+    end
+  end
+
+  a_dn_r_open :
+  assert property (dn_r_valid |-> dn_r_open)
+  else $error("downstream R for ID %0h with no read open", dn_r_id);
+
+  a_dn_r_last :
+  assert property (dn_r_valid && dn_r_open |-> dn_r_last_ok)
+  else $error("downstream RLAST of ID %0h not on the last beat of its burst", dn_r_id);
+
+  a_dn_b_open :
+  assert property (dn_b_valid |-> dn_b_open)
+  else $error("downstream B for ID %0h with no write whose AW and last W beat were taken", dn_b_id);
 
 endmodule
