@@ -7,6 +7,7 @@ module lgn_tbu_formal_chk
     parameter  int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
     localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
     localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1,
+    localparam int unsigned SLOT_W         = (MB_DEPTH > 1) ? $clog2(MB_DEPTH) : 1,
     localparam int unsigned UTLB_IDX_W     = (UTLB_ENTRIES > 1) ? $clog2(UTLB_ENTRIES) : 1
 ) (
     input logic clk_i,
@@ -47,6 +48,25 @@ module lgn_tbu_formal_chk
     input logic [TBL_DEPTH-1:0] lookup_grant,
     input logic [TBL_DEPTH-1:0] answer_wait,
     input logic                 prev_epoch_empty,
+
+    // transaction table state, for its invariants
+    input logic [TBL_DEPTH-1:0]                table_write,
+    input logic [TBL_DEPTH-1:0][          2:0] table_state,
+    input ax_t  [TBL_DEPTH-1:0]                table_ax,
+    input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] dep_id,
+    input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] dep_write,
+    input logic [TBL_DEPTH-1:0]                issued,
+    input logic [TBL_DEPTH-1:0]                owner,
+    input logic [TBL_DEPTH-1:0][   SLOT_W-1:0] slot,
+    input logic                                lookup_any,
+    input logic [          1:0]                staged,
+    input logic [          1:0]                late,
+    input logic [          1:0]                late_fast,
+    input logic [TBL_IDX_W-1:0]                staged_index [2],
+    input logic [          1:0]                dn_valid,
+    input logic [     ID_W-1:0]                dn_ar_id_out,
+    input logic [    LEN_W-1:0]                dn_ar_len_out,
+    input logic [     ID_W-1:0]                dn_aw_id_out,
 
     // miss-buffer slots and their grants and matches (AR, AW, table)
     input logic [MB_DEPTH-1:0][1:0] mb_state,
@@ -517,5 +537,115 @@ module lgn_tbu_formal_chk
   a_drop_terminated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_drop_done |-> term[w_drop_index])
   else $error("lgn_tbu: write data dropped for a transaction not terminated");
+
+  // Invariants of the transaction table that the order proof needs for its induction, at the
+  // unit's own size: legal states, dependencies only toward older valid entries of the channel
+  // (and ID) in a strict order, issue in that order, one waiting owner a miss-buffer slot, and
+  // the downstream address register holding the newest issued entry.
+  localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_WAIT = 3'd1;
+  localparam logic [2:0] OS_NEW = 3'd6;
+  localparam logic [2:0] OS_ERROR = 3'd5;
+
+  logic [TBL_DEPTH-1:0] staged_entry;
+  logic [TBL_DEPTH-1:0] passed;
+  logic [TBL_DEPTH-1:0] owner_wait;
+  logic table_states_ok;
+  logic table_deps_ok;
+  logic table_issue_ok;
+  logic table_slots_ok;
+  logic [1:0] dn_newest;
+
+  assign passed = issued | term;
+
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      staged_entry[i] = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        staged_entry[i] |= staged[ch] && (staged_index[ch] == TBL_IDX_W'(i));
+      end
+      owner_wait[i] = table_valid[i] && (table_state[i] == OS_WAIT) && owner[i];
+    end
+
+    table_states_ok = (staged == late) && ((late_fast & ~staged) == '0) &&
+        !(staged[0] && staged[1] && (staged_index[0] == staged_index[1]));
+    for (int ch = 0; ch < 2; ch++) begin
+      if (staged[ch]) begin
+        table_states_ok &= table_valid[staged_index[ch]] &&
+            (table_write[staged_index[ch]] == ch[0]) && (table_state[staged_index[ch]] == OS_NEW);
+      end
+    end
+    table_deps_ok = 1'b1;
+    table_issue_ok = 1'b1;
+    table_slots_ok = ((lookup_grant & (lookup_grant - 1'b1)) == '0) &&
+        (lookup_any == (lookup_grant != '0));
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_states_ok &= (table_state[i] <= OS_NEW) &&
+          ((table_state[i] != OS_NEW) || (table_valid[i] && staged_entry[i])) &&
+          !(table_valid[i] && table_write[i] && (table_state[i] == OS_ERROR));
+      table_deps_ok &= (table_valid[i] || (dep_id[i] == '0)) && !dep_id[i][i] &&
+          !dep_write[i][i] && (!table_valid[i] || table_write[i] || (dep_write[i] == '0));
+      table_issue_ok &= (!issued[i] || (((dep_id[i] & ~issued) == '0) &&
+          ((dep_write[i] & ~passed) == '0))) &&
+          (!(table_valid[i] && (table_state[i] == OS_ERROR)) || (dep_id[i] == '0));
+      table_slots_ok &= (!lookup_grant[i] || (table_valid[i] && (table_state[i] == OS_LOOKUP))) &&
+          (!owner_wait[i] || (mb_state[slot[i]] != MB_FREE));
+      for (int j = 0; j < TBL_DEPTH; j++) begin
+        if (dep_id[i][j]) begin
+          table_deps_ok &= table_valid[j] && !staged_entry[j] &&
+              (table_write[j] == table_write[i]) &&
+              (table_ax[j].attr.id == table_ax[i].attr.id) && (!table_write[i] || dep_write[i][j]) &&
+              ((dep_id[j] & ~dep_id[i]) == '0);
+        end
+        if (dep_write[i][j]) begin
+          table_deps_ok &= table_valid[j] && table_write[j] && !staged_entry[j] &&
+              ((dep_write[j] & ~dep_write[i]) == '0);
+        end
+        if (table_valid[i] && table_valid[j] && (i != j) && (table_write[i] == table_write[j])) begin
+          if (table_ax[i].attr.id == table_ax[j].attr.id) begin
+            table_deps_ok &= dep_id[i][j] != dep_id[j][i];
+          end
+          if (table_write[i]) begin
+            table_deps_ok &= dep_write[i][j] != dep_write[j][i];
+          end
+        end
+        table_slots_ok &= !(owner_wait[i] && owner_wait[j] && (i != j) && (slot[i] == slot[j]));
+      end
+    end
+
+    dn_newest = '0;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      logic newest;
+      newest = 1'b1;
+      for (int j = 0; j < TBL_DEPTH; j++) begin
+        newest &= !(issued[j] && (table_write[i] ? dep_write[j][i] : dep_id[j][i]));
+      end
+      if (table_valid[i] && issued[i] && newest) begin
+        dn_newest[0] |= !table_write[i] && (table_ax[i].attr.id == dn_ar_id_out) &&
+            (table_ax[i].attr.len == dn_ar_len_out);
+        dn_newest[1] |= table_write[i] && (table_ax[i].attr.id == dn_aw_id_out);
+      end
+    end
+  end
+
+  a_table_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_states_ok)
+  else $error("lgn_tbu: transaction table state or staged entry out of its legal set");
+
+  a_table_deps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_deps_ok)
+  else $error("lgn_tbu: a dependency that is not on an older valid entry of the channel and ID");
+
+  a_table_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_issue_ok)
+  else $error("lgn_tbu: an entry issued or sent an error ahead of an older one it depends on");
+
+  a_table_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_slots_ok)
+  else $error("lgn_tbu: a lookup grant or a waiting owner's miss-buffer slot is inconsistent");
+
+  a_dn_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dn_valid & ~dn_newest) == '0)
+  else $error("lgn_tbu: the downstream address register holds no newest issued entry");
 
 endmodule
