@@ -78,10 +78,13 @@ module lgn_tbu_order_formal
   logic             rd_track;
   logic             rd_id;
   logic [CNT_W-1:0] rd_ahead;
+  logic             rd_waited;
+  logic [IDX_W-1:0] rd_index;
   logic             wr_picked;
   logic             wr_track;
   logic             wr_id;
   logic [CNT_W-1:0] wr_ahead;
+  logic             wr_waited;
   logic [IDX_W-1:0] wr_index;
   logic             wr_passed;
 
@@ -482,13 +485,17 @@ module lgn_tbu_order_formal
       rd_track <= 1'b0;
       rd_id <= 1'b0;
       rd_ahead <= '0;
+      rd_waited <= 1'b0;
+      rd_index <= '0;
       up_rd_second <= 1'b0;
     end else begin
       if (new_fire[0] && rd_mark) begin
         rd_picked <= 1'b1;
         rd_track <= 1'b1;
         rd_id <= ar_id_i;
+        rd_index <= new_index[0];
         rd_ahead <= rd_open[ar_id_i] - CNT_W'(up_r_fire && up_r_last && (up_r_id[0] == ar_id_i));
+        rd_waited <= rd_open[ar_id_i] != CNT_W'(up_r_fire && up_r_last && (up_r_id[0] == ar_id_i));
       end else if (up_r_fire && up_r_last && (up_r_id[0] == rd_id) && rd_track) begin
         if (rd_ahead == '0) begin
           rd_track <= 1'b0;
@@ -536,6 +543,7 @@ module lgn_tbu_order_formal
       wr_ahead <= '0;
       wr_index <= '0;
       wr_passed <= 1'b0;
+      wr_waited <= 1'b0;
     end else begin
       if (new_fire[1] && wr_mark) begin
         wr_picked <= 1'b1;
@@ -544,6 +552,7 @@ module lgn_tbu_order_formal
         wr_index <= new_index[1];
         wr_passed <= 1'b0;
         wr_ahead <= b_owed[aw_id_i] - CNT_W'(b_in && (b_in_id[0] == aw_id_i));
+        wr_waited <= b_owed[aw_id_i] != CNT_W'(b_in && (b_in_id[0] == aw_id_i));
       end else if (wr_track) begin
         if (dispatched[wr_index] || term[wr_index]) begin
           wr_passed <= 1'b1;
@@ -593,5 +602,470 @@ module lgn_tbu_order_formal
   a_aw_order :
   assert property (@(posedge clk_i) !initialized || !dn_aw_fire || !dn.aw_addr[1] || !wr_track ||
       wr_passed || dispatched[wr_index] || term[wr_index]);
+
+  // Invariants that tie the trackers and the slave model to the state of the units. They are
+  // proved with the properties, and the ones on the units alone also run in simulation. Each
+  // vector holds one bit a clause, so that a failed induction step names the clause.
+  localparam logic [2:0] ST_LOOKUP = 3'd0;
+  localparam logic [2:0] ST_WAIT = 3'd1;
+  localparam logic [2:0] ST_NEW = 3'd6;
+  localparam logic [2:0] ST_ERROR = 3'd5;
+
+  logic [DEPTH-1:0]            tbl_valid;
+  logic [DEPTH-1:0]            tbl_write;
+  logic [DEPTH-1:0]            tbl_id;
+  logic [DEPTH-1:0]            tbl_staged;
+  logic [DEPTH-1:0]            tbl_issued;
+  logic [DEPTH-1:0]            tbl_passed;
+  logic [DEPTH-1:0][      2:0] tbl_state;
+  logic [DEPTH-1:0][DEPTH-1:0] tbl_dep_id;
+  logic [DEPTH-1:0][DEPTH-1:0] tbl_dep_write;
+
+  assign tbl_valid  = u_order.valid_q;
+  assign tbl_write  = u_order.write_q;
+  assign tbl_issued = u_order.issued;
+  assign tbl_passed = u_order.passed;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      tbl_id[i] = u_order.ax_view[i].attr.id[0];
+      tbl_state[i] = u_order.state_q[i];
+      tbl_dep_id[i] = u_order.dep_id_q[i];
+      tbl_dep_write[i] = u_order.dep_write_q[i];
+      tbl_staged[i] = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        tbl_staged[i] |= u_order.staged_q[ch] && (u_order.staged_index_q[ch] == IDX_W'(i));
+      end
+    end
+  end
+
+  // legal states, and staged entries
+  logic [4:0] inv_state;
+  always_comb begin
+    inv_state = '1;
+    inv_state[0] = ((u_order.staged_q == u_order.late_q) &&
+        ((u_order.late_fast_q & ~u_order.staged_q) == '0) &&
+        !(u_order.staged_q[0] && u_order.staged_q[1] &&
+          (u_order.staged_index_q[0] == u_order.staged_index_q[1])));
+    for (int ch = 0; ch < 2; ch++) begin
+      if (u_order.staged_q[ch]) begin
+        inv_state[1] &= tbl_valid[u_order.staged_index_q[ch]] &&
+            (tbl_write[u_order.staged_index_q[ch]] == ch[0]) &&
+            (tbl_state[u_order.staged_index_q[ch]] == ST_NEW);
+      end
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_state[2] &= (tbl_state[i] != 3'd7);
+      inv_state[3] &= (tbl_state[i] != ST_NEW) || (tbl_valid[i] && tbl_staged[i]);
+      inv_state[4] &= !(tbl_valid[i] && tbl_write[i] && (tbl_state[i] == ST_ERROR));
+    end
+  end
+
+  // dependencies: only toward older valid entries, a total order within a channel and ID,
+  // and toward nothing that is still staged
+  logic [8:0] inv_dep;
+  always_comb begin
+    inv_dep = '1;
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_dep[0] &= tbl_valid[i] || (tbl_dep_id[i] == '0);
+      inv_dep[1] &= !tbl_dep_id[i][i] && !tbl_dep_write[i][i];
+      inv_dep[2] &= !(tbl_valid[i] && !tbl_write[i]) || (tbl_dep_write[i] == '0);
+      for (int j = 0; j < DEPTH; j++) begin
+        if (tbl_dep_id[i][j]) begin
+          inv_dep[3] &= tbl_valid[j] && !tbl_staged[j] && (tbl_write[j] == tbl_write[i]) &&
+              (tbl_id[j] == tbl_id[i]) && (!tbl_write[i] || tbl_dep_write[i][j]);
+        end
+        if (tbl_dep_write[i][j]) begin
+          inv_dep[4] &= tbl_valid[j] && tbl_write[j] && !tbl_staged[j];
+        end
+        if (tbl_valid[i] && tbl_valid[j] && (i != j) && (tbl_write[i] == tbl_write[j])) begin
+          if (tbl_id[i] == tbl_id[j]) begin
+            inv_dep[5] &= tbl_dep_id[i][j] != tbl_dep_id[j][i];
+          end
+          if (tbl_write[i]) begin
+            inv_dep[6] &= tbl_dep_write[i][j] != tbl_dep_write[j][i];
+          end
+        end
+        for (int k = 0; k < DEPTH; k++) begin
+          inv_dep[7] &= !(tbl_dep_id[i][j] && tbl_dep_id[j][k]) || tbl_dep_id[i][k];
+          inv_dep[8] &= !(tbl_dep_write[i][j] && tbl_dep_write[j][k]) || tbl_dep_write[i][k];
+        end
+      end
+    end
+  end
+
+  // issued entries wait for nothing, and leave the table oldest first
+  logic [1:0] inv_issued;
+  always_comb begin
+    inv_issued = '1;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (tbl_issued[i]) begin
+        inv_issued[0] &= ((tbl_dep_id[i] & ~tbl_issued) == '0) &&
+            ((tbl_dep_write[i] & ~tbl_passed) == '0);
+      end
+      if (tbl_valid[i] && (tbl_state[i] == ST_ERROR)) begin
+        inv_issued[1] &= tbl_dep_id[i] == '0;
+      end
+    end
+  end
+
+  // Issued transactions of each channel and ID: the one in the downstream address register
+  // and those the slave holds, read bursts not yet ended and writes without their B.
+  logic [1:0][CNT_W-1:0] tbl_rd_count;
+  logic [1:0][CNT_W-1:0] tbl_wr_count;
+  logic [1:0][CNT_W-1:0] tbl_rd_issued;
+  logic [1:0][CNT_W-1:0] tbl_wr_issued;
+  logic [1:0][CNT_W-1:0] tbl_rd_error;
+  logic [1:0][CNT_W-1:0] dn_aw_waiting;
+  logic [1:0][CNT_W-1:0] skid_r_last;
+  logic [1:0][CNT_W-1:0] skid_r_error;
+  logic [1:0][CNT_W-1:0] skid_b;
+  logic [1:0] dn_reg_id;
+
+  assign dn_reg_id = {dn.aw_id[0], dn.ar_id[0]};
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      tbl_rd_count[b]  = '0;
+      tbl_wr_count[b]  = '0;
+      tbl_rd_issued[b] = '0;
+      tbl_wr_issued[b] = '0;
+      tbl_rd_error[b]  = '0;
+      dn_aw_waiting[b] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (tbl_valid[i] && (tbl_id[i] == b[0])) begin
+          if (tbl_write[i]) begin
+            tbl_wr_count[b] += 1'b1;
+            tbl_wr_issued[b] += CNT_W'(tbl_issued[i]);
+          end else begin
+            tbl_rd_count[b] += 1'b1;
+            tbl_rd_issued[b] += CNT_W'(tbl_issued[i]);
+            tbl_rd_error[b] += CNT_W'(tbl_state[i] == ST_ERROR);
+          end
+        end
+        if ((CNT_W'(i) < dn_w_count) && (dn_w_ids[i] == b[0])) begin
+          dn_aw_waiting[b] += 1'b1;
+        end
+      end
+      skid_r_last[b] = CNT_W'(u_error_resp.u_r_skid.main_valid &&
+          u_error_resp.u_r_skid.main_data.last && !u_error_resp.u_r_skid.main_data.err &&
+          (u_error_resp.u_r_skid.main_data.id[0] == b[0])) +
+          CNT_W'(u_error_resp.u_r_skid.spare_valid &&
+          u_error_resp.u_r_skid.spare_data.last && !u_error_resp.u_r_skid.spare_data.err &&
+          (u_error_resp.u_r_skid.spare_data.id[0] == b[0]));
+      skid_r_error[b] = CNT_W'(u_error_resp.u_r_skid.main_valid &&
+          u_error_resp.u_r_skid.main_data.last && u_error_resp.u_r_skid.main_data.err &&
+          (u_error_resp.u_r_skid.main_data.id[0] == b[0])) +
+          CNT_W'(u_error_resp.u_r_skid.spare_valid &&
+          u_error_resp.u_r_skid.spare_data.last && u_error_resp.u_r_skid.spare_data.err &&
+          (u_error_resp.u_r_skid.spare_data.id[0] == b[0])) +
+          CNT_W'(u_error_resp.err_active_q && (u_error_resp.err_id_q[0] == b[0]));
+      skid_b[b] = CNT_W'(u_error_resp.u_b_skid.main_valid &&
+          (u_error_resp.u_b_skid.main_data.id[0] == b[0])) +
+          CNT_W'(u_error_resp.u_b_skid.spare_valid &&
+          (u_error_resp.u_b_skid.spare_data.id[0] == b[0]));
+    end
+  end
+
+  // the sums are taken wider than the counters, so that no wrapped sum matches
+  function automatic logic [7:0] wide(input logic [CNT_W-1:0] value);
+    return 8'(value);
+  endfunction
+
+  logic [15:0] inv_counts;
+  always_comb begin
+    inv_counts = '1;
+    inv_counts[0] =
+        !(u_error_resp.u_r_skid.main_valid && (u_error_resp.u_r_skid.main_data.id >> 1) != '0) &&
+        !(u_error_resp.u_r_skid.spare_valid && (u_error_resp.u_r_skid.spare_data.id >> 1) != '0) &&
+        !(u_error_resp.u_b_skid.main_valid && (u_error_resp.u_b_skid.main_data.id >> 1) != '0) &&
+        !(u_error_resp.u_b_skid.spare_valid && (u_error_resp.u_b_skid.spare_data.id >> 1) != '0) &&
+        !(u_error_resp.err_active_q && (u_error_resp.err_id_q >> 1) != '0) &&
+        !(dn.ar_valid && (dn.ar_len >> 1) != '0) &&
+        (!u_error_resp.err_active_q || (u_error_resp.err_left_q <= LEN_W'(1)));
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_counts[0] &= !tbl_valid[i] || (((u_order.ax_view[i].attr.id >> 1) == '0) &&
+          ((u_order.ax_view[i].attr.len >> 1) == '0));
+    end
+    inv_counts[1] = (dn_w_count <= CNT_W'(DEPTH)) &&
+        (!u_error_resp.u_r_skid.spare_valid || u_error_resp.u_r_skid.main_valid) &&
+        (!u_error_resp.u_b_skid.spare_valid || u_error_resp.u_b_skid.main_valid);
+    for (int ch = 0; ch < 2; ch++) begin
+      if (u_order.late_fast_q[ch]) begin
+        inv_counts[2+ch] = u_downstream.valid_q[ch] &&
+            (dn_reg_id[ch] == tbl_id[u_order.staged_index_q[ch]]);
+      end
+    end
+    for (int b = 0; b < 2; b++) begin
+      inv_counts[4+b] = (rd_open[b] <= CNT_W'(DEPTH + 2)) && (wr_open[b] <= CNT_W'(DEPTH + 2)) &&
+          (dn_rd_open[b] <= CNT_W'(DEPTH)) && (dn_wr_done[b] <= CNT_W'(DEPTH)) &&
+          (b_owed[b] <= CNT_W'(DEPTH)) && (rd_ahead <= CNT_W'(DEPTH + 2)) &&
+          (wr_ahead <= CNT_W'(DEPTH)) && (dn_rd_ahead <= CNT_W'(DEPTH)) &&
+          (dn_wr_ahead <= CNT_W'(DEPTH));
+      inv_counts[6+b] = wide(rd_open[b]) == wide(tbl_rd_count[b]) + wide(skid_r_last[b]);
+      inv_counts[8+b] = (wide(wr_open[b]) == wide(tbl_wr_count[b]) + wide(skid_b[b])) &&
+          (b_owed[b] == tbl_wr_count[b]);
+      inv_counts[10+b] = wide(tbl_rd_issued[b]) ==
+          wide(dn_rd_open[b]) + 8'(u_downstream.valid_q[0] && (dn_reg_id[0] == b[0]));
+      inv_counts[12+b] = wide(tbl_wr_issued[b]) == wide(dn_aw_waiting[b]) + wide(dn_wr_done[b]) +
+          8'(u_downstream.valid_q[1] && (dn_reg_id[1] == b[0]));
+      inv_counts[14+b] = (tbl_rd_error[b] == skid_r_error[b]) &&
+          (u_error_resp.open_q[b] == (dn_rd_second && (rd_id == b[0])));
+    end
+  end
+
+  // open bursts and the beats in the read response buffer
+  logic [2:0] inv_bursts;
+  always_comb begin
+    inv_bursts = '1;
+    inv_bursts[0] = (!dn_rd_second || (dn_rd_watched && (dn_rd_ahead == '0)));
+    inv_bursts[1] &= !u_error_resp.u_r_skid.main_valid || u_error_resp.u_r_skid.main_data.last ||
+        (u_error_resp.u_r_skid.main_data.err ?
+         (u_error_resp.err_active_q &&
+          (u_error_resp.err_id_q[0] == u_error_resp.u_r_skid.main_data.id[0])) ||
+         (u_error_resp.u_r_skid.spare_valid && u_error_resp.u_r_skid.spare_data.err &&
+          u_error_resp.u_r_skid.spare_data.last &&
+          (u_error_resp.u_r_skid.spare_data.id[0] == u_error_resp.u_r_skid.main_data.id[0])) :
+         u_error_resp.open_q[u_error_resp.u_r_skid.main_data.id[0]] ||
+         (u_error_resp.u_r_skid.spare_valid && !u_error_resp.u_r_skid.spare_data.err &&
+          u_error_resp.u_r_skid.spare_data.last &&
+          (u_error_resp.u_r_skid.spare_data.id[0] == u_error_resp.u_r_skid.main_data.id[0])));
+    inv_bursts[2] &= !u_error_resp.u_r_skid.spare_valid || u_error_resp.u_r_skid.spare_data.last ||
+        (u_error_resp.u_r_skid.spare_data.err ?
+         (u_error_resp.err_active_q &&
+          (u_error_resp.err_id_q[0] == u_error_resp.u_r_skid.spare_data.id[0])) :
+         u_error_resp.open_q[u_error_resp.u_r_skid.spare_data.id[0]]);
+  end
+
+  i_state :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_state));
+
+  i_dep :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_dep));
+
+  i_issued :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_issued));
+
+  i_counts :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_counts));
+
+  i_bursts :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_bursts));
+
+  // the watched read: its entry, the slave's view of it and its beats in the response buffer
+  logic [DEPTH-1:0] tbl_long;
+  logic rd_live;
+  logic [CNT_W-1:0] rd_older;
+  logic skid_main_rd;
+  logic skid_spare_rd;
+  logic rd_first_started;
+  logic rd_first_in_skid;
+  logic [19:0] inv_watched_rd;
+
+  always_comb begin
+    rd_older = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      tbl_long[i] = tbl_valid[i] && !tbl_write[i] && u_order.ax_view[i].attr.len[0];
+      rd_older += CNT_W'(u_order.dep_id_q[rd_index][i]);
+    end
+    rd_live = rd_track && tbl_long[rd_index];
+    skid_main_rd = u_error_resp.u_r_skid.main_valid &&
+        (u_error_resp.u_r_skid.main_data.id[0] == rd_id);
+    skid_spare_rd = u_error_resp.u_r_skid.spare_valid &&
+        (u_error_resp.u_r_skid.spare_data.id[0] == rd_id);
+
+    inv_watched_rd = '1;
+    inv_watched_rd[0] = (!rd_track || rd_picked) && (!dn_rd_seen || rd_picked) &&
+        (!up_rd_second || rd_track);
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_watched_rd[1] &= !tbl_long[i] || (rd_track && (IDX_W'(i) == rd_index));
+    end
+    inv_watched_rd[2] = !(dn.ar_valid && dn.ar_len[0]) ||
+        (rd_live && tbl_issued[rd_index] && !dn_rd_seen && (dn.ar_id[0] == rd_id));
+    inv_watched_rd[3] = !(rd_live && tbl_issued[rd_index] && !dn_rd_seen) ||
+        (dn.ar_valid && dn.ar_len[0]);
+    inv_watched_rd[4] = dn_rd_watched == (rd_live && dn_rd_seen);
+    inv_watched_rd[5] = !dn_rd_watched || (dn_rd_ahead == rd_older);
+    inv_watched_rd[6] = !rd_live || (wide(rd_ahead) == wide(rd_older) + wide(skid_r_last[rd_id]));
+    inv_watched_rd[7] = !(rd_track && !rd_live) || (rd_ahead == '0);
+    inv_watched_rd[8] = !rd_live || ((tbl_id[rd_index] == rd_id) &&
+        (!dn_rd_seen || tbl_issued[rd_index]));
+
+    // every burst but the watched one has a single beat
+    inv_watched_rd[9] = !u_error_resp.u_r_skid.main_valid ||
+        u_error_resp.u_r_skid.main_data.last || (rd_track && skid_main_rd);
+    inv_watched_rd[10] = !u_error_resp.u_r_skid.spare_valid ||
+        u_error_resp.u_r_skid.spare_data.last || (rd_track && skid_spare_rd);
+    inv_watched_rd[11] = !u_error_resp.err_active_q || (u_error_resp.err_left_q == '0) ||
+        ((u_error_resp.err_left_q == LEN_W'(1)) && rd_live &&
+         (tbl_state[rd_index] == ST_ERROR) && (u_error_resp.err_id_q[0] == rd_id));
+
+    // the next beat of the watched ID, once nothing older is owed, is the watched one
+    if (rd_track && (rd_ahead == '0)) begin
+      if (skid_main_rd) begin
+        inv_watched_rd[12] = u_error_resp.u_r_skid.main_data.last == up_rd_second;
+        inv_watched_rd[13] = !skid_spare_rd || up_rd_second ||
+            u_error_resp.u_r_skid.spare_data.last;
+      end else if (skid_spare_rd) begin
+        inv_watched_rd[14] = u_error_resp.u_r_skid.spare_data.last == up_rd_second;
+      end
+    end
+    if (rd_track && (rd_ahead != '0)) begin
+      inv_watched_rd[15] = !up_rd_second && (!skid_main_rd || u_error_resp.u_r_skid.main_data.last);
+    end
+
+    // where the first beat of the watched burst is
+    rd_first_started = (dn_rd_watched && dn_rd_second) ||
+        (rd_live && (tbl_state[rd_index] == ST_ERROR) &&
+         !(u_error_resp.err_active_q && (u_error_resp.err_left_q == LEN_W'(1))));
+    rd_first_in_skid = (skid_main_rd && !u_error_resp.u_r_skid.main_data.last) ||
+        (skid_spare_rd && !u_error_resp.u_r_skid.spare_data.last);
+    inv_watched_rd[16] = !rd_live || (rd_first_started == (up_rd_second || rd_first_in_skid));
+    inv_watched_rd[17] = !(up_rd_second && rd_first_in_skid);
+
+    // the watched burst has ended downstream, and its last beat waits in the buffer
+    if (rd_track && !rd_live) begin
+      inv_watched_rd[18] = dn_rd_seen && !dn_rd_watched &&
+          ((skid_main_rd && u_error_resp.u_r_skid.main_data.last &&
+            !u_error_resp.u_r_skid.main_data.err) ||
+           (skid_spare_rd && u_error_resp.u_r_skid.spare_data.last &&
+            !u_error_resp.u_r_skid.spare_data.err));
+      inv_watched_rd[19] = up_rd_second || (skid_main_rd && !u_error_resp.u_r_skid.main_data.last &&
+          skid_spare_rd && u_error_resp.u_r_skid.spare_data.last);
+    end
+  end
+
+  i_watched_rd :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_watched_rd));
+
+  // the watched write: its entry, the slave's view of it, and the writes accepted after it
+  logic [DEPTH-1:0] tbl_marked;
+  logic [DEPTH-1:0] tbl_later;
+  logic wr_live;
+  logic [CNT_W-1:0] wr_older;
+  logic [CNT_W-1:0] dn_w_watch_count;
+  logic [CNT_W-1:0] dn_w_before;
+  logic [15:0] inv_watched_wr;
+
+  always_comb begin
+    wr_older = '0;
+    dn_w_watch_count = '0;
+    dn_w_before = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if ((CNT_W'(i) < dn_w_count) && (dn_w_watch_count == '0) && !dn_w_watch[i] &&
+          (dn_w_ids[i] == wr_id)) begin
+        dn_w_before += 1'b1;
+      end
+      tbl_marked[i] = tbl_valid[i] && tbl_write[i] && u_order.ax_view[i].addr[0];
+      tbl_later[i]  = tbl_valid[i] && tbl_write[i] && u_order.ax_view[i].addr[1];
+      wr_older += CNT_W'(u_order.dep_id_q[wr_index][i]);
+      if ((CNT_W'(i) < dn_w_count) && dn_w_watch[i]) begin
+        dn_w_watch_count += 1'b1;
+      end
+    end
+    wr_live = wr_track && tbl_marked[wr_index];
+
+    inv_watched_wr = '1;
+    inv_watched_wr[0] = (!wr_track || wr_picked) && (!dn_wr_watched || wr_picked) &&
+        (!wr_track || wr_live);
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_watched_wr[1] &= !tbl_marked[i] || (wr_track && (IDX_W'(i) == wr_index));
+      inv_watched_wr[2] &= !tbl_later[i] || (wr_picked && !tbl_marked[i]);
+      inv_watched_wr[3] &= !(tbl_later[i] && wr_live && !tbl_passed[wr_index]) ||
+          tbl_dep_write[i][wr_index];
+      inv_watched_wr[4] &= !((CNT_W'(i) < dn_w_count) && dn_w_watch[i]) || (dn_w_ids[i] == wr_id);
+    end
+    inv_watched_wr[5] = !(dn.aw_valid && dn.aw_addr[0]) ||
+        (wr_live && tbl_issued[wr_index] && !dn_wr_watched && (dn.aw_id[0] == wr_id));
+    inv_watched_wr[6] = !(wr_live && tbl_issued[wr_index] && !dn_wr_watched) ||
+        (dn.aw_valid && dn.aw_addr[0]);
+    inv_watched_wr[7] = !(dn.aw_valid && dn.aw_addr[1]) || !wr_track || wr_passed ||
+        tbl_passed[wr_index];
+    inv_watched_wr[8] = !(dn.aw_valid && dn.aw_addr[0] && dn.aw_addr[1]);
+    inv_watched_wr[9] = (dn_w_watch_count <= CNT_W'(1)) &&
+        ((dn_w_watch_count == CNT_W'(1)) == (wr_live && dn_wr_watched && !dn_wr_watched_done));
+    inv_watched_wr[10] = !dn_wr_watched_done || (wr_live && dn_wr_watched);
+    inv_watched_wr[11] = !dn_wr_watched_done || (dn_wr_ahead == wr_older);
+    inv_watched_wr[12] = !wr_track || (wr_ahead == wr_older);
+    inv_watched_wr[13] = !wr_live || ((tbl_id[wr_index] == wr_id) &&
+        (!dn_wr_watched || tbl_issued[wr_index]));
+    inv_watched_wr[14] = (dn_w_watch_count == '0) ||
+        (wide(wr_older) == wide(dn_w_before) + wide(dn_wr_done[wr_id]));
+    inv_watched_wr[15] = !(dn.aw_valid && dn.aw_addr[0]) ||
+        (wide(wr_older) == wide(dn_aw_waiting[wr_id]) + wide(dn_wr_done[wr_id]));
+  end
+
+  i_watched_wr :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_watched_wr));
+
+  // an entry that allocated a miss-buffer slot holds it while it waits, so one owner a slot
+  logic [DEPTH-1:0] tbl_owner_wait;
+  logic [3:0] inv_slots;
+  always_comb begin
+    inv_slots = '1;
+    for (int i = 0; i < DEPTH; i++) begin
+      tbl_owner_wait[i] = tbl_valid[i] && (tbl_state[i] == ST_WAIT) && u_order.owner_q[i];
+    end
+    inv_slots[0] = ((u_order.lookup_grant & (u_order.lookup_grant - 1'b1)) == '0) &&
+        (u_order.lookup_any == (u_order.lookup_grant != '0));
+    for (int i = 0; i < DEPTH; i++) begin
+      inv_slots[1] &= !u_order.lookup_grant[i] || (tbl_valid[i] && (tbl_state[i] == ST_LOOKUP));
+      inv_slots[2] &= !tbl_owner_wait[i] || u_slot_env.slot_busy_q[u_order.slot_q[i]];
+      for (int j = 0; j < DEPTH; j++) begin
+        inv_slots[3] &= !(tbl_owner_wait[i] && tbl_owner_wait[j] && (i != j)) ||
+            (u_order.slot_q[i] != u_order.slot_q[j]);
+      end
+    end
+  end
+
+  i_slots :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_slots));
+
+  // the downstream address register holds the newest issued transaction of its channel (of its
+  // ID for reads)
+  logic [1:0] dn_reg_found;
+  always_comb begin
+    dn_reg_found = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      logic newest;
+      newest = 1'b1;
+      for (int j = 0; j < DEPTH; j++) begin
+        newest &= !(tbl_issued[j] && (tbl_write[i] ? tbl_dep_write[j][i] : tbl_dep_id[j][i]));
+      end
+      if (tbl_valid[i] && tbl_issued[i] && newest) begin
+        dn_reg_found[0] |= !tbl_write[i] && (tbl_id[i] == dn_reg_id[0]) &&
+            (u_order.ax_view[i].attr.len[0] == dn.ar_len[0]);
+        dn_reg_found[1] |= tbl_write[i] && (tbl_id[i] == dn_reg_id[1]) &&
+            (u_order.ax_view[i].addr[1:0] == dn.aw_addr[1:0]);
+      end
+    end
+  end
+
+  i_dn_reg :
+  assert property (@(posedge clk_i) !initialized || !rst_ni ||
+      ((u_downstream.valid_q & ~dn_reg_found) == '0));
+
+  // hard cases: the watched read or write completes behind an earlier one of its ID, from
+  // downstream or as a local error, and a later write goes downstream behind the watched one
+  logic rd_done_behind;
+  logic wr_done_behind;
+  assign rd_done_behind = initialized && rst_ni && up_r_fire && rd_head && up_r_last && rd_waited;
+  assign wr_done_behind = initialized && rst_ni && b_in && b_in_watched && wr_waited;
+
+  c_rd_behind :
+  cover property (@(posedge clk_i) rd_done_behind && !u_error_resp.r_out.err);
+
+  c_rd_err_behind :
+  cover property (@(posedge clk_i) rd_done_behind && u_error_resp.r_out.err);
+
+  c_wr_behind :
+  cover property (@(posedge clk_i) wr_done_behind && !wr_err_take);
+
+  c_wr_err_behind :
+  cover property (@(posedge clk_i) wr_done_behind && wr_err_take);
+
+  c_aw_behind :
+  cover property (@(posedge clk_i) initialized && rst_ni && dn_aw_fire && dn.aw_addr[1] &&
+      wr_track && wr_waited);
 
 endmodule
