@@ -68,6 +68,22 @@ module lgn_tbu_formal_chk
     input logic [    LEN_W-1:0]                dn_ar_len_out,
     input logic [     ID_W-1:0]                dn_aw_id_out,
 
+    // response buffers and the error burst being sent
+    input logic            r_main_valid,
+    input logic [ID_W-1:0] r_main_id,
+    input logic            r_main_last,
+    input logic            r_main_err,
+    input logic            r_spare_valid,
+    input logic [ID_W-1:0] r_spare_id,
+    input logic            r_spare_last,
+    input logic            r_spare_err,
+    input logic            b_main_valid,
+    input logic [ID_W-1:0] b_main_id,
+    input logic            b_spare_valid,
+    input logic [ID_W-1:0] b_spare_id,
+    input logic            err_active,
+    input logic [ID_W-1:0] err_id,
+
     // miss-buffer slots and their grants and matches (AR, AW, table)
     input logic [MB_DEPTH-1:0][1:0] mb_state,
     input logic [         2:0]      alloc_gnt,
@@ -647,5 +663,75 @@ module lgn_tbu_formal_chk
   a_dn_newest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dn_valid & ~dn_newest) == '0)
   else $error("lgn_tbu: the downstream address register holds no newest issued entry");
+
+  // Open transactions of an ID equal its valid table entries plus its completed responses still
+  // in the response buffers, and its error-state reads equal its error bursts under way. One ID
+  // is checked a cycle in turn, besides the ID on the upstream R channel, to keep the cost low.
+  logic [ID_W-1:0] count_id_q;
+  logic [ID_W-1:0] count_ids[2];
+  logic [1:0] counts_ok;
+  logic [1:0] r_buffer_valid;
+  logic [1:0][ID_W-1:0] r_buffer_id;
+  logic [1:0] r_buffer_last;
+  logic [1:0] r_buffer_err;
+  logic [1:0] b_buffer_valid;
+  logic [1:0][ID_W-1:0] b_buffer_id;
+
+  assign r_buffer_valid = {r_spare_valid, r_main_valid};
+  assign r_buffer_id = {r_spare_id, r_main_id};
+  assign r_buffer_last = {r_spare_last, r_main_last};
+  assign r_buffer_err = {r_spare_err, r_main_err};
+  assign b_buffer_valid = {b_spare_valid, b_main_valid};
+  assign b_buffer_id = {b_spare_id, b_main_id};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_id_q <= '0;
+    end else begin
+      count_id_q <= count_id_q + 1'b1;
+    end
+  end
+
+  assign count_ids[0] = count_id_q;
+  assign count_ids[1] = up_r_id;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      int unsigned reads;
+      int unsigned writes;
+      int unsigned errors;
+      int unsigned error_bursts;
+      reads = 0;
+      writes = 0;
+      errors = 0;
+      error_bursts = int'(err_active && (err_id == count_ids[k]));
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        if (table_valid[i] && (table_ax[i].attr.id == count_ids[k])) begin
+          if (table_write[i]) begin
+            writes++;
+          end else begin
+            reads++;
+            errors += int'(table_state[i] == OS_ERROR);
+          end
+        end
+      end
+      for (int beat = 0; beat < 2; beat++) begin
+        if (r_buffer_valid[beat] && r_buffer_last[beat] && (r_buffer_id[beat] == count_ids[k])) begin
+          if (r_buffer_err[beat]) begin
+            error_bursts++;
+          end else begin
+            reads++;
+          end
+        end
+        writes += int'(b_buffer_valid[beat] && (b_buffer_id[beat] == count_ids[k]));
+      end
+      counts_ok[k] = (rd_open[count_ids[k]] == reads) && (wr_open[count_ids[k]] == writes) &&
+          (errors == error_bursts);
+    end
+  end
+
+  a_open_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &counts_ok)
+  else $error("lgn_tbu: open transactions of an ID differ from its entries and buffered responses");
 
 endmodule
