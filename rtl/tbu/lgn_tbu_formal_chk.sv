@@ -75,6 +75,29 @@ module lgn_tbu_formal_chk
     input logic                                  epoch,
     input logic [TBL_COUNT_W-1:0]                epoch_count  [2],
     input logic [            1:0]                epoch_pending[2],
+    input logic [  TBL_DEPTH-1:0][TBL_DEPTH-1:0] dep_write,
+    input logic [  TBL_DEPTH-1:0]                issued,
+    input logic                                  lookup_any,
+    input logic [            1:0]                dn_valid,
+    input logic [       ID_W-1:0]                dn_ar_id_out,
+    input logic [      LEN_W-1:0]                dn_ar_len_out,
+    input logic [       ID_W-1:0]                dn_aw_id_out,
+
+    // response buffers and the error burst being sent
+    input logic            r_main_valid,
+    input logic [ID_W-1:0] r_main_id,
+    input logic            r_main_last,
+    input logic            r_main_err,
+    input logic            r_spare_valid,
+    input logic [ID_W-1:0] r_spare_id,
+    input logic            r_spare_last,
+    input logic            r_spare_err,
+    input logic            b_main_valid,
+    input logic [ID_W-1:0] b_main_id,
+    input logic            b_spare_valid,
+    input logic [ID_W-1:0] b_spare_id,
+    input logic            err_active,
+    input logic [ID_W-1:0] err_id,
 
     // miss-buffer slots and their grants and matches (AR, AW, table)
     input logic [MB_DEPTH-1:0][1:0] mb_state,
@@ -800,5 +823,186 @@ module lgn_tbu_formal_chk
   a_drop_terminated :
   assert property (@(posedge clk_i) disable iff (!rst_ni) w_drop_done |-> term[w_drop_index])
   else $error("lgn_tbu: write data dropped for a transaction not terminated");
+
+  // Invariants of the transaction table that the order proof needs for its induction, at the
+  // unit's own size: legal states, dependencies only toward older valid entries of the channel
+  // (and ID) in a strict order, issue in that order, one waiting owner a miss-buffer slot, and
+  // the downstream address register holding the newest issued entry.
+  localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_WAIT = 3'd1;
+  localparam logic [2:0] OS_NEW = 3'd6;
+  localparam logic [2:0] OS_ERROR = 3'd5;
+
+  logic [TBL_DEPTH-1:0] staged_entry;
+  logic [TBL_DEPTH-1:0] passed;
+  logic [TBL_DEPTH-1:0] owner_wait;
+  logic table_states_ok;
+  logic table_deps_ok;
+  logic table_issue_ok;
+  logic table_slots_ok;
+  logic [1:0] dn_newest;
+
+  assign passed = issued | term;
+
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      staged_entry[i] = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        staged_entry[i] |= staged[ch] && (late_index[ch] == TBL_IDX_W'(i));
+      end
+      owner_wait[i] = table_valid[i] && (table_state[i] == OS_WAIT) && table_owner[i];
+    end
+
+    table_states_ok = (staged == late_pending) && ((late_fast & ~staged) == '0) &&
+        !(staged[0] && staged[1] && (late_index[0] == late_index[1]));
+    for (int ch = 0; ch < 2; ch++) begin
+      if (staged[ch]) begin
+        table_states_ok &= table_valid[late_index[ch]] &&
+            (table_write[late_index[ch]] == ch[0]) && (table_state[late_index[ch]] == OS_NEW);
+      end
+    end
+    table_deps_ok = 1'b1;
+    table_issue_ok = 1'b1;
+    table_slots_ok = ((lookup_grant & (lookup_grant - 1'b1)) == '0) &&
+        (lookup_any == (lookup_grant != '0));
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_states_ok &= (table_state[i] <= OS_NEW) &&
+          ((table_state[i] != OS_NEW) || (table_valid[i] && staged_entry[i])) &&
+          !(table_valid[i] && table_write[i] && (table_state[i] == OS_ERROR));
+      table_deps_ok &= (table_valid[i] || (table_depend[i] == '0)) && !table_depend[i][i] &&
+          !dep_write[i][i] && (!table_valid[i] || table_write[i] || (dep_write[i] == '0));
+      table_issue_ok &= (!issued[i] || (((table_depend[i] & ~issued) == '0) &&
+          ((dep_write[i] & ~passed) == '0))) &&
+          (!(table_valid[i] && (table_state[i] == OS_ERROR)) || (table_depend[i] == '0));
+      table_slots_ok &= (!lookup_grant[i] || (table_valid[i] && (table_state[i] == OS_LOOKUP))) &&
+          (!owner_wait[i] || (mb_state[table_slot[i]] != MB_FREE));
+      for (int j = 0; j < TBL_DEPTH; j++) begin
+        if (table_depend[i][j]) begin
+          table_deps_ok &= table_valid[j] && !staged_entry[j] &&
+              (table_write[j] == table_write[i]) &&
+              (table_ax[j].attr.id == table_ax[i].attr.id) && (!table_write[i] || dep_write[i][j]) &&
+              ((table_depend[j] & ~table_depend[i]) == '0);
+        end
+        if (dep_write[i][j]) begin
+          table_deps_ok &= table_valid[j] && table_write[j] && !staged_entry[j] &&
+              ((dep_write[j] & ~dep_write[i]) == '0);
+        end
+        if (table_valid[i] && table_valid[j] && (i != j) && (table_write[i] == table_write[j])) begin
+          if (table_ax[i].attr.id == table_ax[j].attr.id) begin
+            table_deps_ok &= table_depend[i][j] != table_depend[j][i];
+          end
+          if (table_write[i]) begin
+            table_deps_ok &= dep_write[i][j] != dep_write[j][i];
+          end
+        end
+        table_slots_ok &= !(owner_wait[i] && owner_wait[j] && (i != j) && (table_slot[i] == table_slot[j]));
+      end
+    end
+
+    dn_newest = '0;
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      logic newest;
+      newest = 1'b1;
+      for (int j = 0; j < TBL_DEPTH; j++) begin
+        newest &= !(issued[j] && (table_write[i] ? dep_write[j][i] : table_depend[j][i]));
+      end
+      if (table_valid[i] && issued[i] && newest) begin
+        dn_newest[0] |= !table_write[i] && (table_ax[i].attr.id == dn_ar_id_out) &&
+            (table_ax[i].attr.len == dn_ar_len_out);
+        dn_newest[1] |= table_write[i] && (table_ax[i].attr.id == dn_aw_id_out);
+      end
+    end
+  end
+
+  a_table_states :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_states_ok)
+  else $error("lgn_tbu: transaction table state or staged entry out of its legal set");
+
+  a_table_deps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_deps_ok)
+  else $error("lgn_tbu: a dependency that is not on an older valid entry of the channel and ID");
+
+  a_table_issue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_issue_ok)
+  else $error("lgn_tbu: an entry issued or sent an error ahead of an older one it depends on");
+
+  a_table_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_slots_ok)
+  else
+    $error("lgn_tbu: a lookup grant or a waiting table_owner's miss-buffer slot is inconsistent");
+
+  a_dn_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dn_valid & ~dn_newest) == '0)
+  else $error("lgn_tbu: the downstream address register holds no newest issued entry");
+
+  // Open transactions of an ID equal its valid table entries plus its completed responses still
+  // in the response buffers, and its error-state reads equal its error bursts under way. One ID
+  // is checked a cycle in turn, besides the ID on the upstream R channel, to keep the cost low.
+  logic [ID_W-1:0] count_id_q;
+  logic [ID_W-1:0] count_ids[2];
+  logic [1:0] counts_ok;
+  logic [1:0] r_buffer_valid;
+  logic [1:0][ID_W-1:0] r_buffer_id;
+  logic [1:0] r_buffer_last;
+  logic [1:0] r_buffer_err;
+  logic [1:0] b_buffer_valid;
+  logic [1:0][ID_W-1:0] b_buffer_id;
+
+  assign r_buffer_valid = {r_spare_valid, r_main_valid};
+  assign r_buffer_id = {r_spare_id, r_main_id};
+  assign r_buffer_last = {r_spare_last, r_main_last};
+  assign r_buffer_err = {r_spare_err, r_main_err};
+  assign b_buffer_valid = {b_spare_valid, b_main_valid};
+  assign b_buffer_id = {b_spare_id, b_main_id};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_id_q <= '0;
+    end else begin
+      count_id_q <= count_id_q + 1'b1;
+    end
+  end
+
+  assign count_ids[0] = count_id_q;
+  assign count_ids[1] = up_r_id;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      int unsigned reads;
+      int unsigned writes;
+      int unsigned errors;
+      int unsigned error_bursts;
+      reads = 0;
+      writes = 0;
+      errors = 0;
+      error_bursts = int'(err_active && (err_id == count_ids[k]));
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        if (table_valid[i] && (table_ax[i].attr.id == count_ids[k])) begin
+          if (table_write[i]) begin
+            writes++;
+          end else begin
+            reads++;
+            errors += int'(table_state[i] == OS_ERROR);
+          end
+        end
+      end
+      for (int beat = 0; beat < 2; beat++) begin
+        if (r_buffer_valid[beat] && r_buffer_last[beat] && (r_buffer_id[beat] == count_ids[k])) begin
+          if (r_buffer_err[beat]) begin
+            error_bursts++;
+          end else begin
+            reads++;
+          end
+        end
+        writes += int'(b_buffer_valid[beat] && (b_buffer_id[beat] == count_ids[k]));
+      end
+      counts_ok[k] = (rd_open[count_ids[k]] == reads) && (wr_open[count_ids[k]] == writes) &&
+          (errors == error_bursts);
+    end
+  end
+
+  a_open_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &counts_ok)
+  else $error("lgn_tbu: open transactions of an ID differ from its entries and buffered responses");
 
 endmodule
