@@ -217,9 +217,10 @@ macro per way. The set index is VA[20:12] for 4 KiB and VA[29:21] for
 2 MiB. The size predictor in the context entry picks the size to probe
 first. Sticky bits, one per size, record whether the context has filled
 an entry of that size since its context entry was loaded, and a size
-that was never filled is not probed unless some way of the array is
-pinned, so that a pinned entry is found by a context loaded after it was
-pinned. A miss on the first size probes
+that was never filled is not probed unless some way of the
+set-associative array is pinned, so that a pinned entry is found by a
+context loaded after it was pinned. A pinned superpage entry does not
+count, because the superpage array is compared on every first probe. A miss on the first size probes
 the other in the next free slot, and a hit there updates the predictor
 unless the request is stale.
 The superpage array is compared in parallel with the first probe.
