@@ -566,6 +566,9 @@ module lgn_tbu_tb #(
   int unsigned dn_max_latency = 20;
   bit dn_ar_held = 1'b0;
   bit dn_aw_held = 1'b0;
+  // W beats are taken once their AW is offered, but a B waits until its AW has been taken
+  longint dn_aw_taken = 0;
+  longint dn_b_sent = 0;
 
   function automatic int txn_of_dn(input bit write, input logic [PA_W-1:0] addr);
     return tag_owner[write][int'(addr[11:6])];
@@ -637,8 +640,10 @@ module lgn_tbu_tb #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dn_ar_held = 1'b0;
-      dn_aw_held = 1'b0;
+      dn_ar_held  = 1'b0;
+      dn_aw_held  = 1'b0;
+      dn_aw_taken = 0;
+      dn_b_sent   = 0;
     end else begin
       if (dn.ar_valid && !dn_ar_held) begin
         dn_address(1'b0, int'(dn.ar_id), dn.ar_addr, int'(dn.ar_len), dn.ar_cache, dn.ar_prot,
@@ -661,6 +666,7 @@ module lgn_tbu_tb #(
                    dn.aw_user);
       end
       dn_aw_held = dn.aw_valid && !dn.aw_ready;
+      if (dn.aw_valid && dn.aw_ready) dn_aw_taken++;
 
       if (dn.w_valid && dn.w_ready) begin
         int t;
@@ -697,6 +703,7 @@ module lgn_tbu_tb #(
 
       if (dn.b_valid && dn.b_ready) begin
         void'(slave_bs.pop_front());
+        dn_b_sent++;
         begin
           int t;
           int unsigned id;
@@ -764,7 +771,7 @@ module lgn_tbu_tb #(
         dn.r_valid = 1'b0;
       end
 
-      if ((slave_bs.size() > 0) && (slave_bs[0].ready_at <= cyc)) begin
+      if ((slave_bs.size() > 0) && (slave_bs[0].ready_at <= cyc) && (dn_b_sent < dn_aw_taken)) begin
         dn.b_valid = 1'b1;
         dn.b_id = ID_W'(slave_bs[0].id);
         dn.b_resp = AXI_RESP_OKAY;
