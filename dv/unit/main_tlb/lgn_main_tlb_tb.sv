@@ -455,8 +455,8 @@ module lgn_main_tlb_tb #(
   endtask
 
   // update port: a sticky update in the cycle after its fill, and predictor updates in hit order,
-  // the oldest leaving unless a fill of another context arrives. Second-probe hits are read from
-  // the design, the port's answer to them is not.
+  // the oldest leaving unless a fill of another context arrives. Second-probe hits of requests that
+  // are not stale are read from the design, the port's answer to them is not.
   task automatic check_update_port();
     bit sticky;
     if (pred_if.valid != port_expect_valid ||
@@ -466,7 +466,7 @@ module lgn_main_tlb_tb #(
     end
     sticky = fill_if.valid && !inval_if.valid &&
         fill_if.data.entry.size inside {PAGE_4K, PAGE_2M};
-    if (u_dut.hit && u_dut.s4_second_q) begin
+    if (u_dut.hit && u_dut.s4_second_q && !u_dut.s4_op_q.stale) begin
       port_guesses.push_back('{idx: u_dut.s4_op_q.pred.idx, first_2m: u_dut.s4_size_q == PAGE_2M});
     end
     port_expect = '0;
