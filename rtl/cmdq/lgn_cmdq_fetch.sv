@@ -67,29 +67,42 @@ module lgn_cmdq_fetch
 
   // burst size: up to four commands, never past the tail, the ring end, a 4 KiB page or the buffer
   localparam int unsigned PAGE_CMD_W = 8;
+  localparam int unsigned BURST_IDX_W = $clog2(CMDQ_BURST_MAX);
 
   logic [QUEUE_IDX_W-1:0] unfetched;
-  logic [QUEUE_IDX_W:0] to_ring_end;
-  logic [PAGE_CMD_W:0] to_page_end;
   logic [CMDQ_COUNT_W-1:0] space;
+  logic near_ring_end;
+  logic near_page_end;
+  logic [BURST_IDX_W-1:0] limit_minus_one;
+  logic [CMDQ_BURST_W-1:0] limit;
   logic [CMDQ_BURST_W-1:0] burst;
   logic issue;
 
   assign unfetched = (tail_i - fetch_idx_q) & mask_i;
-  assign to_ring_end = {1'b0, mask_i} - {1'b0, fetch_idx_q} + 1'b1;
-  assign to_page_end = (PAGE_CMD_W + 1)'(1 << PAGE_CMD_W) - {1'b0, fetch_idx_q[PAGE_CMD_W-1:0]};
   assign space = CMDQ_COUNT_W'(CMDQ_SLOTS) - count_q;
 
+  // Rings and pages are powers of two of at least four commands or smaller than four, so the
+  // ring end and the page end limit a read only within the last four entries, and the limit
+  // there is read from the low index bits instead of a subtraction from the ring size.
+  assign near_ring_end = &(fetch_idx_q[QUEUE_IDX_W-1:BURST_IDX_W] | ~mask_i[QUEUE_IDX_W-1:BURST_IDX_W]);
+  assign near_page_end = &fetch_idx_q[PAGE_CMD_W-1:BURST_IDX_W];
+
   always_comb begin
-    burst = CMDQ_BURST_W'(CMDQ_BURST_MAX);
+    if (near_ring_end) begin
+      limit_minus_one = mask_i[BURST_IDX_W-1:0] & ~fetch_idx_q[BURST_IDX_W-1:0];
+    end else if (near_page_end) begin
+      limit_minus_one = ~fetch_idx_q[BURST_IDX_W-1:0];
+    end else begin
+      limit_minus_one = '1;
+    end
+  end
+
+  assign limit = CMDQ_BURST_W'(limit_minus_one) + 1'b1;
+
+  always_comb begin
+    burst = limit;
     if (unfetched < QUEUE_IDX_W'(burst)) begin
       burst = CMDQ_BURST_W'(unfetched);
-    end
-    if (to_ring_end < (QUEUE_IDX_W + 1)'(burst)) begin
-      burst = CMDQ_BURST_W'(to_ring_end);
-    end
-    if (to_page_end < (PAGE_CMD_W + 1)'(burst)) begin
-      burst = CMDQ_BURST_W'(to_page_end);
     end
     if (space < CMDQ_COUNT_W'(burst)) begin
       burst = CMDQ_BURST_W'(space);
