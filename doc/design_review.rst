@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it.
 DR1 to DR12 come from that review. DR13 to DR17 come from a second
-review of the fixed plan. Every finding below was confirmed and fixed
-in the plan, and each row names the test or run that covers it.
+review of the fixed plan. DR18 was found in the built design, and its
+fix changed the plan's priority at the context stage. Every finding
+below was confirmed and fixed in the plan, and each row names the test
+or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -200,6 +202,18 @@ in the plan, and each row names the test or run that covers it.
        AWVALID inputs, ``apb_psel`` and a registered busy flag, a stated
        exception to the rule that outputs come from flops.
      - ``top_power`` QuiesceWithWalksAndSync (QACTIVE while stopped)
+   * - DR18
+     - Software issues invalidations back to back while a master
+       streams. Commands and context replays always go ahead of new
+       port requests at the context stage, so a port request can wait
+       for as long as the stream lasts.
+     - hang
+     - A waiting port request is taken after at most four consecutive
+       commands or replays, and a waiting command passes at most two
+       other operations.
+     - ``ctx_cache_unit`` (``test_cmd_stream``, ``test_replay_stream``),
+       ``top_cmd_storm``, ``make formal`` ``ctx_cache`` wait tasks
+       (``a_req_wait``, ``a_cmd_wait``)
    * - M1
      - A read faults in stall mode while the router is busy, so its stall
        response waits. Software sees the record and writes the RESUME
