@@ -1078,6 +1078,18 @@ module lgn_ctx_cache_tb #(
     return r;
   endfunction
 
+  // an empty cache and no random stimulus, for the directed stream tests
+  task automatic start_directed_stream();
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    req_rate = 0;
+    inval_rate = 0;
+    modify_rate = 0;
+    pred_rate = 0;
+    allow_pin = 0;
+    op_ready_rate = 100;
+  endtask
+
   task automatic test_cmd_stream();
     pipe_op_t op;
     xreq_t r;
@@ -1091,14 +1103,7 @@ module lgn_ctx_cache_tb #(
     int most_cmd_waited;
     bit cmd_waiting;
 
-    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
-    drain(200);
-    req_rate = 0;
-    inval_rate = 0;
-    modify_rate = 0;
-    pred_rate = 0;
-    allow_pin = 0;
-    op_ready_rate = 100;
+    start_directed_stream();
 
     // a warm context, so that every port request leaves the stage at once
     device = 0;
@@ -1164,14 +1169,7 @@ module lgn_ctx_cache_tb #(
     cmd_op_t inv;
     int index;
 
-    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
-    drain(200);
-    req_rate = 0;
-    inval_rate = 0;
-    modify_rate = 0;
-    pred_rate = 0;
-    allow_pin = 0;
-    op_ready_rate = 100;
+    start_directed_stream();
     mem_ready_rate = 100;
     mem_latency_max = 40;
     r = keyed_request(0, pid_pool[0], 0);
