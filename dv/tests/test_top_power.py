@@ -25,13 +25,18 @@ class QuiesceWithWalksAndSync(TopTest):
         directory = await self.setup_two_level()
         await self.write_reg(Reg.CTRL, 0x02)
         table = self.stage1_device(directory, DID, vmid=3, asid=4)
-        for index in range(6):
+        for index in range(7):
             table.map(PAGE + index * KIB4, self.image.data_page(), KIB4, READ_WRITE)
         invalidated = PAGE + 5 * KIB4
         response = await self.read(invalidated, DID, axi_id=5)
         self.check(response.resp == 0, f"read of {invalidated:#x} answered {response.resp}")
 
-        # walks of five pages, then an invalidation of the sixth and a SYNC that waits for them
+        # Walks of five pages, then an invalidation of the sixth and a SYNC that waits for their
+        # downstream responses. The downstream memory holds those back for long enough that the
+        # SYNC is still waiting when a walk of a seventh page starts just before the request.
+        downstream = self.env.downstream[0].ram
+        normal_latency = downstream.latency
+        downstream.latency = 3000
         reads = [self.start_read(PAGE + index * KIB4, DID, axi_id=index) for index in range(5)]
         msi_count = len(self.scoreboard.msi_seen)
         await ClockCycles(dut.clk_i, 50)
@@ -44,11 +49,16 @@ class QuiesceWithWalksAndSync(TopTest):
             if await self.read_reg(Reg.CQ_HEAD) == sync_index:
                 break
             await ClockCycles(dut.clk_i, 5)
+        downstream.latency = normal_latency
+        late = self.start_read(PAGE + 6 * KIB4, DID, axi_id=6)
+        await ClockCycles(dut.clk_i, 20)
         self.check(len(self.scoreboard.msi_seen) == msi_count, "the SYNC completed before the quiesce request")
-        self.check(not all(read.is_set() for read in reads), "every walk finished before the quiesce request")
+        self.check(not all(read.is_set() for read in reads), "every read finished before the quiesce request")
+        self.check(not late.is_set(), "the walk of the seventh page finished before the quiesce request")
         outcome = await qchannel.quiesce()
         self.check(outcome == "accept", f"quiesce with walks and a SYNC in flight ended in {outcome}")
         self.check(len(self.scoreboard.msi_seen) > msi_count, "quiesce accepted before the SYNC in flight completed")
+        self.check(late.is_set(), "quiesce accepted before the read of the seventh page was answered")
         await RisingEdge(dut.clk_i)
         await qchannel.check_status()
 
