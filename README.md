@@ -62,14 +62,14 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it; on
-eight cores it took about 25 minutes, of which coverage takes 14 and the
-proofs 4.
+eight cores it took about 32 minutes, of which coverage takes 18 and the
+proofs 7.
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the synthesis and simulation builds |
 | `make test` | every suite of `dv/tests/suites.ini` on the team simulator: unit testbenches, top-level cocotb tests against the reference model, the model's own tests, and the target measurements |
-| `make elab` | whole design read by synthesis: no latch, combinational loop, undriven or multiply driven net |
+| `make elab` | whole design read by synthesis: no combinational loop, undriven or multiply driven net, and every latch and warning matched to a waiver with its reason (see `tools/`) |
 | `make coverage` | line and branch coverage measured with Verilator |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutant table run against the unit suites |
@@ -99,12 +99,12 @@ limits of the customer's requirements.
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
-| Main-TLB SRAM reads per translation, streaming | 1/16.3 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
-| RTL line and branch coverage | 99.5% of lines, 99.2% of branches; all 14 cover points hit | 90% each, every cover point | `make coverage` |
-| Formal proofs | 37 tasks of 14 harnesses, all pass: 26 unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps and queue, context cache, main-TLB pins and credits, TBU epoch counter, held translations, stale fills and micro-TLB invalidation), 11 bounded at depths 7 to 13 (TBU order and epoch events, main-TLB covered entries) | every proof decided | `make formal` |
+| Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
+| RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
+| Formal proofs | 47 tasks of 14 harnesses, all pass: 44 proofs, every one unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, per-pass read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 3 cover tasks that reach the cases the TBU order, TBU epoch and main-TLB proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | 602,400 cells, area 98,886 um2, worst setup slack -56.2 ps by the path report (4 failing endpoints, all in the TBU's prefetch page); every other unit's worst path has positive slack | no negative slack | `make synth` |
-| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 133.6 ps at WC and hold 16.5 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (36,482, 39,231 and 37,619 cells) | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | two runs of the final RTL: 606,103 cells, area 97,533 um2, worst setup slack 70.3 ps with no failing endpoint (default seed); 605,845 cells, worst setup slack -9.6 ps on 2 endpoints in the TBU order table (`SYNTH_SEED=1`) | no negative slack | `make synth` |
+| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 242.9 ps at WC and hold 17.6 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,028, 38,081 and 39,221 cells); the TBU, context cache, main TLB, walker, command queue and register block were laid out again after this round's changes | every net routed, no DRC, no negative slack | `make pnr` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
@@ -118,28 +118,27 @@ and feature not yet built, a line and a reason each.
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis misses 2.6 ns at the slow corner by 56.2 ps (`make synth`), after two rounds of rework of the TBU's lookup path that took it from -304.8 ps | 4 endpoints in the TBU, bits of the prefetch page, which adds the prefetch distance to the page of the registered micro-TLB query in the same cycle; synthesis results moved by up to 140 ps between runs of nearly the same logic, so the margin elsewhere is thin (the context cache's worst path has 19.5 ps) |
+| Full-design synthesis misses 2.6 ns at the slow corner by 9.6 ps in one of two runs of the final RTL (`make synth` with `SYNTH_SEED=1`; the default seed meets it with 70.3 ps to spare) | 2 endpoints in two TBUs, from the order table's staged write index into the downstream copy of the address fields; synthesis results move by up to about 150 ps between runs of nearly the same logic, and this round's two attempts (the prefetch page registered before its add, then built as a prefix tree) took the default run from -56.2 ps to +70.3 ps |
 | The physical page of a downstream address does not come from a flop in the first cycle of a micro-TLB hit | it is read from the micro-TLB by the entry index registered at the handshake, which the timing rework needed; the specification states the exception |
-| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 107,000, 55,645 and 69,865 cells); the main TLB's layout size is 39,231 cells, less than 800 under the limit |
+| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
+| The walker's layout size is less than 800 cells under the 40,000-cell limit (39,221 cells, `make pnr`), and the main TLB's is 38,081 | a small growth takes the unit past the limit, and then the next size down of its wrapper is needed |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
-| The gate-level check (`make gatesim`) is outside CI | one top-level test on the synthesized netlist of the final RTL and the reset from unknown state passed, in about 33 minutes on a loaded machine |
-| The TBU's order and completeness, and its epoch count end to end, are proved only to a depth of 7 to 10 cycles (`make formal`) | the unbounded search gave no result in ten minutes, and these depths do not reach a transaction that waits behind an earlier one of its ID, so they barely test order; simulation checks the same properties in every run that contains the TBU |
-| No main-TLB lookup returns an entry that a completed invalidation covered is proved only to 13 cycles on two sets (`make formal`) | the unbounded search did not finish in 30 minutes; a scan held back by lookups is covered only in part |
-| The walker's 24-read bound is proved only up to a walk's first accessed/dirty update | a walk that sets A or D re-reads its PTE, and a failed AtomicCompare restarts from the PTE that changed, so such a walk has no fixed bound |
-| Some proof assumptions are not asserted in simulation | the delay of a port's previous-epoch report after a flip marker, the size of a nested micro-TLB entry against its stage-1 size, and the downstream slave's AXI rules |
-| Elaboration warns in 21 places that registers on one unit's gated clock read registers that another clock loads on the same edge (`make elab`) | the warnings were there before this round too; in simulation a gated clock edge comes a step after `clk_i`, so the order of those reads rests on the clock-gate model, and every test passes in both simulators |
+| The gate-level check (`make gatesim`) is outside CI | one top-level test (`BypassAndFaultAll`) on the synthesized netlist of the final RTL (default seed) and the reset from unknown state passed, in about 33 minutes on a loaded machine |
+| No main-TLB lookup returns an entry that an invalidation covered is proved unbounded only at two sets, with page numbers, VMIDs and ASIDs from a reduced set (`make formal`, task `gone`) | with every value free, `gone_array` took 889 s and `gone_queues` ran past 900 s; simulation asserts the property and its helper invariants at every size |
+| The TBU order proof covers a downstream slave that takes W beats behind their AW, with single-beat write bursts | these are limits of the proof's slave model, not AXI rules, and nothing asserts them; the AXI rules the proof assumes are asserted on every TBU's downstream port in simulation |
+| Some helper invariants of the TBU order and epoch proofs are proved only and not run in simulation | they name the proof's slave model or its watched transaction, which simulation does not have; the invariants on the transaction table, the epoch counts and the per-ID counts run in every simulation that contains a TBU |
+| A walk that sets A or D bits may issue more than 24 reads in all | the specification bounds each pass of a walk to 24 reads, and the proof holds for every pass; a walk is restarted after a failed AtomicCompare as often as the compare fails, and, by reasoning and not proof, a walk without restarts can issue up to 44 reads |
+| The context-stage bound on port requests is proved for a port request that finds a free context miss-buffer entry | the entries equal the credits, so the specification states that a waiting request always finds one; this is not proved at the top level |
+| `top_cmd_storm` also passes on a design without the context-stage bound | the command queue reads at most four commands at a time, so a storm reaches about 0.09 commands a cycle and rarely holds a port request back; the bound is shown by the context-cache unit tests and proof |
+| Predictor updates wait while fills of other contexts arrive in consecutive cycles, and with two waiting the main TLB takes no second probe or new operation | the design sets no bound on that wait; the walker's fill rate limits it in practice, which was not measured |
 | Directory walks run one at a time | a burst of context misses for many devices waits about three memory reads per device; requests that hit are not blocked |
 | Context errors are not cached | every new request to a device whose context is faulty walks the directory again |
-| New port requests have no bound on their wait at the context stage under a steady stream of commands | commands and replays go first; a context miss itself is bounded at 3 x (M + 1) directory reads |
 | At most four requests share one walk | a fifth request to the same page starts its own walk or waits in the walker queue |
-| After an invalidation stops a walk, its waiters' answers carry the size-predictor index of another context-cache entry | the index only steers which page size is probed first, so a later lookup may take a second probe |
-| A main-TLB fill that finds the fill queue full is dropped (the specification's rule) | it costs only a later walk; the first fill that serves a waiting PIN is kept, and the directed test reaches that case in one cycle of its bursts only |
-| The order of predictor and sticky-bit updates on the main TLB's update port, and their delay, are not specified | the independent main-TLB testbench allows one cycle of delay for every other update the port carries |
-| The independent main-TLB testbench accepts any unpinned way when the tree-PLRU way is pinned | it was written before the documents stated the choice (the lowest unpinned way) |
+| A main-TLB fill that finds the fill queue full is dropped (the specification's rule) | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
 | The reference model predicts exact UTLB_HIT counts only for ports that use at most 32 pages | the specification gives no micro-TLB replacement rule |
-| The walker request queue holds 65 entries in two 256 x 128 macros | the only macro shape the SRAM wrapper maps today; a smaller register-file macro would save area |
+| The reference model's walker-read counts after a quiesce take a used entry as held only while at most 32 pages and 4 contexts have been used, and are not predicted with prefetch on | the specification lets any unpinned entry be evicted at any time, and prefetches walk pages of their own |
+| The model's quiesce prediction is told by the testbench how many commands were left at CQ_HEAD, whether the command there had been read, and whether an address was raised during the drain | the model runs commands at once and has no cycles |
+| The reference model slows down as table edits accumulate | its search for legal answers loops over pairs of table epochs; `top_cmd_storm` writes its ring as plain memory to avoid it |
 | The Spike cross-check covers stage-1 walks only | hardware A/D updating is not enabled on the hart, and its 56-bit physical addresses and memory map leave out PPN bits 53:46 and aligned 512 GiB leaves; the model's own tests cover these |
-| The reference model has no Q-channel | quiesce outcomes in the tests are checked against the specification directly |
 | The cover point of an invalidate-mode quiesce clearing a pinned entry cannot tell the quiesce flush from an INVAL_ALL | both reach the main TLB in the same form; the directed quiesce test is what produces it |
-| `top_basic_id4` runs 4-bit AXI IDs with IDs 0 to 3 only | the test reuses the basic sequences |
 | Later work named by the requirements is not built | page-request interface, hardware dirty logging, MSI remapping, parity with scrub on the TLB arrays, debug translation port |
