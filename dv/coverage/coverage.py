@@ -20,7 +20,8 @@ import run_tests  # noqa: E402  manifest, file lists and cocotb set-up are share
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 TIMESCALE = "1ns/1ps"
-BUILD_TIMEOUT = 1200
+# the context-cache testbench takes about 900 s to build while the other builds load every core
+BUILD_TIMEOUT = 1800
 SIM_KINDS = ("svtb", "cocotb")
 
 # coverage is counted on these files, minus the exclusions
