@@ -44,6 +44,9 @@ package lgn_pkg;
   // register port
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned VERSION_FIELD_W = 8;
+  localparam logic [VERSION_FIELD_W-1:0] VERSION_MAJOR = 8'd1;
+  localparam logic [VERSION_FIELD_W-1:0] VERSION_MINOR = 8'd0;
 
   // translation buffer unit
   localparam int unsigned UTLB_ENTRIES = 32;

@@ -17,6 +17,7 @@ module lgn_regs
   localparam logic [APB_ADDR_W-1:0] OFF_ID = 12'h000;
   localparam logic [APB_ADDR_W-1:0] OFF_CAP = 12'h004;
   localparam logic [APB_ADDR_W-1:0] OFF_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] OFF_VERSION = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] OFF_DDT_BASE_LO = 12'h010;
   localparam logic [APB_ADDR_W-1:0] OFF_DDT_BASE_HI = 12'h014;
   localparam logic [APB_ADDR_W-1:0] OFF_CQ_BASE_LO = 12'h020;
@@ -45,6 +46,7 @@ module lgn_regs
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4C47_4E01;
   localparam logic [APB_DATA_W-1:0] CAP_VALUE = 32'h0008_01F4;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = APB_DATA_W'({VERSION_MAJOR, VERSION_MINOR});
   localparam int unsigned NUM_COUNTERS = 15;
   localparam int unsigned PERF_INDEX_W = 4;
   localparam int unsigned PERF_SLOTS = 2 ** PERF_INDEX_W;
@@ -187,6 +189,10 @@ module lgn_regs
         decode_ro = 1'b1;
       end
       OFF_CTRL: read_data = {26'd0, pf_dist_q, 2'd0, dir_mode_q};
+      OFF_VERSION: begin
+        read_data = VERSION_VALUE;
+        decode_ro = 1'b1;
+      end
       OFF_DDT_BASE_LO: read_data = {ddt_base_lo_q, 13'd0};
       OFF_DDT_BASE_HI: read_data = 32'(ddt_base_hi_q);
       OFF_CQ_BASE_LO: read_data = {cq_base_lo_q, 12'd0};
