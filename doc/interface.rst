@@ -892,6 +892,12 @@ with any write clearing the whole register.
      - [1:0] DIR_MODE (0 OFF, 1 BARE, 2 TWO_LEVEL). [5:4] PF_DIST, the
        prefetch distance (0 off, 1 one page, 2 two pages). A write of 3
        to either field leaves that field unchanged.
+   * - 0x00C
+     - VERSION
+     - RO
+     - 0x00000100
+     - [7:0] MINOR, minor release number (0). [15:8] MAJOR, major
+       release number (1).
    * - 0x010
      - DDT_BASE_LO
      - RW
@@ -1035,8 +1041,8 @@ following transfers complete with ``apb_pslverr`` high and have no
 effect:
 
 * any access to an offset that the map does not list,
-* a write to a register whose access is RO (ID, CAP, CQ_HEAD, FQ_TAIL,
-  PWR_STATUS),
+* a write to a register whose access is RO (ID, CAP, VERSION, CQ_HEAD,
+  FQ_TAIL, PWR_STATUS),
 * a write with ``apb_pstrb`` other than ``4'b1111``.
 
 A read with ``apb_pslverr`` high returns 0. ``apb_pprot`` is ignored. A

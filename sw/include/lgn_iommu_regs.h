@@ -5,6 +5,7 @@
 #define LGN_REG_ID                  0x000u
 #define LGN_REG_CAP                 0x004u
 #define LGN_REG_CTRL                0x008u
+#define LGN_REG_VERSION             0x00Cu
 #define LGN_REG_DDT_BASE_LO         0x010u
 #define LGN_REG_DDT_BASE_HI         0x014u
 #define LGN_REG_CQ_BASE_LO          0x020u
@@ -53,6 +54,7 @@
 #define LGN_ID_RESET                0x4C474E01u
 #define LGN_CAP_RESET               0x000801F4u
 #define LGN_CTRL_RESET              0x00000010u
+#define LGN_VERSION_RESET           0x00000100u
 #define LGN_DDT_BASE_LO_RESET       0x00000000u
 #define LGN_DDT_BASE_HI_RESET       0x00000000u
 #define LGN_CQ_BASE_LO_RESET        0x00000000u
@@ -111,6 +113,12 @@
 #define LGN_PF_DIST_OFF             0u
 #define LGN_PF_DIST_ONE             1u
 #define LGN_PF_DIST_TWO             2u
+
+/* VERSION */
+#define LGN_VERSION_MINOR_SHIFT     0
+#define LGN_VERSION_MINOR_MASK      0x000000FFu
+#define LGN_VERSION_MAJOR_SHIFT     8
+#define LGN_VERSION_MAJOR_MASK      0x0000FF00u
 
 /* directory root */
 #define LGN_DDT_BASE_LO_ADDR_SHIFT  13

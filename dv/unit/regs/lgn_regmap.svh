@@ -1,5 +1,5 @@
 // written by regmap.py --sv; check_header.py keeps it in step
-localparam int unsigned REGMAP_COUNT = 42;
+localparam int unsigned REGMAP_COUNT = 43;
 localparam int unsigned ACC_RO = 0;
 localparam int unsigned ACC_RW = 1;
 localparam int unsigned ACC_W1C = 2;
@@ -17,6 +17,7 @@ regmap_entry_t regmap[REGMAP_COUNT] = '{
     '{name: "ID", offset: 'h000, access: 0, reset: 32'h4C474E01, mask: 32'hFFFFFFFF},
     '{name: "CAP", offset: 'h004, access: 0, reset: 32'h000801F4, mask: 32'h000F01FF},
     '{name: "CTRL", offset: 'h008, access: 1, reset: 32'h00000010, mask: 32'h00000033},
+    '{name: "VERSION", offset: 'h00C, access: 0, reset: 32'h00000100, mask: 32'h0000FFFF},
     '{name: "DDT_BASE_LO", offset: 'h010, access: 1, reset: 32'h00000000, mask: 32'hFFFFE000},
     '{name: "DDT_BASE_HI", offset: 'h014, access: 1, reset: 32'h00000000, mask: 32'h0000FFFF},
     '{name: "CQ_BASE_LO", offset: 'h020, access: 1, reset: 32'h00000000, mask: 32'hFFFFF000},

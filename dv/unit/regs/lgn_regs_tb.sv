@@ -171,7 +171,7 @@ module lgn_regs_tb;
     index = find(offset);
     if (index < 0) return '0;
     case (regmap[index].name)
-      "ID", "CAP": return regmap[index].reset;
+      "ID", "CAP", "VERSION": return regmap[index].reset;
       "CQ_HEAD": return 32'(cq.head);
       "CQ_TAIL": return rw_q[offset] & 32'(size_mask(rw_q['h028]));
       "FQ_HEAD": return rw_q[offset] & 32'(size_mask(rw_q['h048]));
@@ -498,6 +498,14 @@ module lgn_regs_tb;
       wr(regmap[i].offset, 32'h0);
       rd(regmap[i].offset, rdata);
     end
+
+    // release 1.0 whatever is written
+    apb_transfer('h00C, 1'b1, 32'hFFFF_FFFF, 4'hF, rdata, slverr);
+    if (slverr !== 1'b1) fail("write to VERSION completed without an error");
+    apb_transfer('h00C, 1'b1, 32'h0, 4'hF, rdata, slverr);
+    rd('h00C, rdata);
+    if (rdata !== 32'h0000_0100)
+      fail($sformatf("VERSION reads %h after writes, not 00000100", rdata));
 
     // reserved encodings and ring masking
     wr('h008, 32'h0000_0032);

@@ -55,6 +55,7 @@ REGISTERS = (
        ("PORTS", 0, 4), ("SV39", 4, 1), ("SV48", 5, 1), ("SV39X4", 6, 1),
        ("SV48X4", 7, 1), ("ADE", 8, 1), ("WALK_SLOTS", 16, 4)),
     _r("CTRL", 0x008, "RW", 0x00000010, ("DIR_MODE", 0, 2), ("PF_DIST", 4, 2)),
+    _r("VERSION", 0x00C, "RO", 0x00000100, ("MINOR", 0, 8), ("MAJOR", 8, 8)),
     _r("DDT_BASE_LO", 0x010, "RW", 0, ("ADDR", 13, 19)),
     _r("DDT_BASE_HI", 0x014, "RW", 0, ("ADDR", 0, 16)),
     _r("CQ_BASE_LO", 0x020, "RW", 0, ("ADDR", 12, 20)),
