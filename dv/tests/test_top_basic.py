@@ -18,10 +18,10 @@ class RegisterResetAndAccess(TopTest):
                 await self.read_reg(reg, expected=spec.reset)
         for offset in PERF_OFFSETS:
             await self.read_reg(offset)
-        for reg in (Reg.ID, Reg.CAP, Reg.CQ_HEAD, Reg.FQ_TAIL, Reg.PWR_STATUS):
+        for reg in (Reg.ID, Reg.CAP, Reg.VERSION, Reg.CQ_HEAD, Reg.FQ_TAIL, Reg.PWR_STATUS):
             await self.write_reg(reg, 0xFFFF_FFFF)
             await self.read_reg(reg, expected=REGISTERS[reg].reset)
-        for offset in (0x00C, 0x018, 0x03C, 0x05C, 0x074, 0x08C, 0x0FC, 0x13C, 0x200, 0xFFC):
+        for offset in (0x018, 0x01C, 0x03C, 0x05C, 0x074, 0x08C, 0x0FC, 0x13C, 0x200, 0xFFC):
             await self.read_reg(offset, expected=0)
             await self.write_reg(offset, 0x1234_5678)
         await self.write_reg(Reg.IRQ_ENABLE, 0x1F, strobe=0x1)

@@ -376,6 +376,7 @@ class Reg(IntEnum):
     ID = 0x000
     CAP = 0x004
     CTRL = 0x008
+    VERSION = 0x00C
     DDT_BASE_LO = 0x010
     DDT_BASE_HI = 0x014
     CQ_BASE_LO = 0x020
@@ -404,6 +405,9 @@ class Reg(IntEnum):
 
 ID_VALUE = 0x4C474E01
 CAP_VALUE = 4 | 1 << 4 | 1 << 5 | 1 << 6 | 1 << 7 | 1 << 8 | 8 << 16
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 
 
 @dataclass(frozen=True)
@@ -419,6 +423,7 @@ REGISTERS = {
     Reg.ID: RegisterSpec(0x000, "RO", 0, ID_VALUE),
     Reg.CAP: RegisterSpec(0x004, "RO", 0, CAP_VALUE),
     Reg.CTRL: RegisterSpec(0x008, "RW", 0x33, 0x10),
+    Reg.VERSION: RegisterSpec(0x00C, "RO", 0, VERSION_VALUE),
     Reg.DDT_BASE_LO: RegisterSpec(0x010, "RW", field_mask(31, 13), 0),
     Reg.DDT_BASE_HI: RegisterSpec(0x014, "RW", 0xFFFF, 0),
     Reg.CQ_BASE_LO: RegisterSpec(0x020, "RW", field_mask(31, 12), 0),

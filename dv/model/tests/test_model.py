@@ -498,11 +498,14 @@ def test_register_reset_values_and_access():
     model = IommuModel()
     assert model.read_register(Reg.ID) == (0x4C47_4E01, False)
     assert model.read_register(Reg.CAP) == (0x8_01F4, False)
+    assert model.read_register(Reg.VERSION) == (0x100, False)
     assert model.read_register(Reg.CTRL) == (0x10, False)
     assert model.read_register(Reg.PWR_CTRL) == (0x1000, False)
     assert model.write_register(Reg.ID, 0) is True
+    assert model.write_register(Reg.VERSION, 0xFFFF_FFFF) is True
+    assert model.read_register(Reg.VERSION) == (0x100, False)
     assert model.write_register(Reg.CQ_HEAD, 1) is True
-    assert model.read_register(0x00C) == (0, True)
+    assert model.read_register(0x018) == (0, True)
     assert model.write_register(0x0FC, 1) is True
     model.write_register(Reg.DDT_BASE_LO, 0xFFFF_FFFF)
     assert model.read_register(Reg.DDT_BASE_LO) == (0xFFFF_E000, False)
