@@ -2166,7 +2166,9 @@ accept every order.
        4 KiB page and access type (read, write, instruction) are equal
        and the walk's requests are not stale. Each attached request is
        checked for permission on its own. Otherwise a second walk
-       starts, and both may fill.
+       starts, and both may fill. A walk holds at most four requests, so
+       a fifth request with an equal key starts its own walk or waits in
+       the walker queue.
    * - Walk result and a full fill queue
      - The result is dropped when the queue holds eight and none is
        written in that cycle, and the page walks again on its next miss.
