@@ -248,52 +248,69 @@ push in the cycle of a pop at that level, which the common FIFO refuses
 while it is full. A dropped fill still sets its size's sticky bit.
 
 Predictor and sticky-bit updates go to the context cache on the update
-port (``pred_out``), which carries at most one update a cycle and has no
-ready signal. An update caused by an event in cycle *t* is on the port
-in cycle *t* + 1 at the earliest. Only two events cause one:
+port (``pred_out``, type ``pred_update_t``), which has no ready signal.
+The port has two lanes, each with its own valid bit and context index,
+so a sticky update and a predictor update leave in the same cycle, for
+the same context index or for two different ones. ``pred_out.valid`` is
+asserted exactly when either lane is valid.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Meaning
+   * - ``sticky.valid``
+     - The sticky lane carries an update.
+   * - ``sticky.idx``
+     - Context-cache entry whose sticky bits are set.
+   * - ``sticky.set_seen_4k``, ``sticky.set_seen_2m``
+     - Set the sticky bit of that size.
+   * - ``predictor.valid``
+     - The predictor lane carries an update.
+   * - ``predictor.idx``
+     - Context-cache entry whose predictor is written.
+   * - ``predictor.first_2m``
+     - New predictor value, 1 to probe 2 MiB first.
+
+Each lane is registered, and an update caused by an event in cycle *t*
+is on its lane in cycle *t* + 1 and in no other cycle. At most one event
+of each kind occurs in a cycle, so nothing is queued, merged or dropped.
 
 .. list-table::
    :header-rows: 1
    :widths: 36 18 46
 
    * - Event in cycle *t*
-     - On ``pred_out``
+     - Lane in cycle *t* + 1
      - Fields
    * - A 4 KiB or 2 MiB fill is valid on ``fill_in`` and no TLB
        invalidation passes the stage (``inval_out`` valid) in that
        cycle. The fill counts whether the queue takes it or drops it.
-     - Cycle *t* + 1, always
-     - ``idx`` is the fill's ``ctx_idx``, and ``set_seen_4k`` or
+     - ``sticky``
+     - ``sticky.idx`` is the fill's ``ctx_idx``, and ``set_seen_4k`` or
        ``set_seen_2m`` is 1 for the fill's size.
    * - A second probe of a request that is not stale hits in the
        set-associative array, that is, its response leaves the compare
        stage in cycle *t*.
-     - Cycle *t* + 1 or later, as below
-     - ``idx`` is the request's ``pred.idx``, ``set_first`` is 1, and
-       ``first_2m`` is 1 when the probe that hit was the 2 MiB one.
+     - ``predictor``
+     - ``predictor.idx`` is the request's ``pred.idx``, and ``first_2m``
+       is 1 when the probe that hit was the 2 MiB one.
 
 A first-probe hit, a second-probe hit of a stale request, a superpage
 hit, a 1 GiB or 512 GiB fill, and a fill in the cycle that an
-invalidation passes cause no update. The other
-fields of an update are 0.
+invalidation passes cause no update. Every field of a lane whose valid
+bit is 0 is 0, so the whole port is 0 in a cycle without an update.
 
-A sticky update is never delayed. Predictor updates keep the order of
-their hits and wait in a queue of two. In each cycle the new predictor
-update, if any, joins the tail of the queue, and then the oldest one
-leaves unless a fill of another context index causes a sticky update in
-the same cycle. A predictor update that leaves beside a sticky update of
-its own context index is merged with it into one update that carries
-both. So a predictor update appears in the cycle after its hit when none
-waits ahead of it and no fill of another context arrives in the hit
-cycle, and otherwise one cycle after the first cycle in which it is the
-oldest and no such fill arrives. A fill of another context in every
-cycle holds predictor updates back for as long as it lasts.
+The context cache applies both lanes at the end of the cycle in which
+they are on the port. When both name one entry, its sticky bit and its
+predictor are written together. An entry that an invalidation clears
+in that cycle, or that a directory walk fills, takes neither lane. The
+fill clears the entry's predictor and sticky bits, so an update meant
+for the context that was there before has no effect.
 
-No update is lost. A second probe leaves its slot only while the queue
-has room for its update besides that of a second probe already in the
-compare stage, so with two updates waiting, or one waiting and a second
-probe in the compare stage, second probes and the operations behind
-them wait at the stage input.
+The port never holds back a second probe or an operation, and no update
+waits longer than one cycle.
 
 The valid, pinned and PLRU bits of each set are flops with two read
 ports. One reads the fill's set for the victim. The other reads the set
