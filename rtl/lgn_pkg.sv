@@ -482,11 +482,21 @@ package lgn_pkg;
   typedef struct packed {logic [PORT_W-1:0] port;} credit_t;
 
   typedef struct packed {
+    logic valid;
     logic [CTX_IDX_W-1:0] idx;
-    logic set_first;
-    logic first_2m;
     logic set_seen_4k;
     logic set_seen_2m;
+  } sticky_update_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [CTX_IDX_W-1:0] idx;
+    logic first_2m;
+  } predictor_update_t;
+
+  typedef struct packed {
+    sticky_update_t    sticky;
+    predictor_update_t predictor;
   } pred_update_t;
 
   typedef struct packed {

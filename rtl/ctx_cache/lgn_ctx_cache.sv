@@ -611,10 +611,13 @@ module lgn_ctx_cache
 
   for (genvar e = 0; e < CTX_ENTRIES; e++) begin : g_entry
     logic fills_here;
-    logic pred_here;
+    logic sticky_here;
+    logic predictor_here;
 
     assign fills_here = walk_fill && (fill_idx == ENTRY_W'(e));
-    assign pred_here  = pred_in.valid && (pred_update.idx == CTX_IDX_W'(e));
+    assign sticky_here = pred_update.sticky.valid && (pred_update.sticky.idx == CTX_IDX_W'(e));
+    assign predictor_here = pred_update.predictor.valid &&
+        (pred_update.predictor.idx == CTX_IDX_W'(e));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -629,14 +632,14 @@ module lgn_ctx_cache
         cc_first_2m[e] <= 1'b0;
         cc_seen_4k[e]  <= 1'b0;
         cc_seen_2m[e]  <= 1'b0;
-      end else if (pred_here) begin
-        if (pred_update.set_first) begin
-          cc_first_2m[e] <= pred_update.first_2m;
+      end else begin
+        if (predictor_here) begin
+          cc_first_2m[e] <= pred_update.predictor.first_2m;
         end
-        if (pred_update.set_seen_4k) begin
+        if (sticky_here && pred_update.sticky.set_seen_4k) begin
           cc_seen_4k[e] <= 1'b1;
         end
-        if (pred_update.set_seen_2m) begin
+        if (sticky_here && pred_update.sticky.set_seen_2m) begin
           cc_seen_2m[e] <= 1'b1;
         end
       end

@@ -143,14 +143,13 @@ module lgn_main_tlb
   logic fill_go;
   logic array_read;
   set_idx_t array_read_set;
-  logic guess_room;
 
   // a fill is forced with one free entry left, so a due scan step can win and the fill that
   // arrives meanwhile still has room
   assign fill_due = (fill_count >= FILL_COUNT_W'(TLB_FILLQ_DEPTH - 1)) && !inval_now;
   assign scan_forced = step_forced;
   assign fill_forced = fill_due && !scan_forced;
-  assign probe_go = probe_valid_q[0] && !fill_due && !scan_forced && !rsp_full && guess_room;
+  assign probe_go = probe_valid_q[0] && !fill_due && !scan_forced && !rsp_full;
 
   // an invalidation waits until the request ahead of it has left the compare stage and its
   // response has left the buffer, so no answer of an earlier request is still held when it passes
@@ -622,86 +621,36 @@ module lgn_main_tlb
   );
 
   // size predictor updates
-  typedef struct packed {
-    logic [CTX_IDX_W-1:0] idx;
-    logic first_2m;
-  } guess_t;
+  logic sticky_new;
+  logic predictor_new;
+  pred_update_t update_q;
 
-  logic guess_new;
-  guess_t guess;
-  guess_t guess_head;
-  logic guess_empty;
-  logic guess_full;
-  logic [GUESS_COUNT_W-1:0] guess_count;
-  logic guess_take_head;
-  logic guess_take_new;
-  logic sticky;
-  logic pred_valid_q;
-  pred_update_t pred_q;
-
-  // a stale request may name an entry since loaded for another context, so its hit moves nothing
-  assign guess_new = hit && s4_second_q && !s4_op_q.stale;
-  assign guess.idx = s4_op_q.pred.idx;
-  assign guess.first_2m = (s4_size_q == PAGE_2M);
   // a dropped fill still sets its size's bit, because the walk after its next miss fills the page
-  assign sticky = fill_arrive && fill_small;
-
-  // guesses leave in order, alone or with the sticky bit of their own context
-  always_comb begin
-    guess_take_head = 1'b0;
-    guess_take_new  = 1'b0;
-    if (!guess_empty) begin
-      guess_take_head = !sticky || (guess_head.idx == fill_data.ctx_idx);
-    end else if (guess_new) begin
-      guess_take_new = !sticky || (guess.idx == fill_data.ctx_idx);
-    end
-  end
-
-  lgn_fifo #(
-      .DEPTH(GUESS_DEPTH),
-      .T    (guess_t)
-  ) u_guess_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (guess_new && !guess_take_new),
-      .push_data_i(guess),
-      .full_o     (guess_full),
-      .pop_i      (guess_take_head),
-      .pop_data_o (guess_head),
-      .empty_o    (guess_empty),
-      .count_o    (guess_count)
-  );
-
-  // a second probe issues only with room for its guess besides the one of the probe in the
-  // compare stage
-  assign guess_room = !guess_full && !(s4_valid_q && s4_second_q && (guess_count != '0));
+  assign sticky_new = fill_arrive && fill_small;
+  // a stale request may name an entry since loaded for another context, so its hit moves nothing
+  assign predictor_new = hit && s4_second_q && !s4_op_q.stale;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      pred_valid_q <= 1'b0;
+      update_q <= '0;
     end else begin
-      pred_valid_q <= sticky || guess_take_head || guess_take_new;
+      update_q <= '0;
+      if (sticky_new) begin
+        update_q.sticky.valid <= 1'b1;
+        update_q.sticky.idx <= fill_data.ctx_idx;
+        update_q.sticky.set_seen_4k <= (fill_data.entry.size == PAGE_4K);
+        update_q.sticky.set_seen_2m <= (fill_data.entry.size == PAGE_2M);
+      end
+      if (predictor_new) begin
+        update_q.predictor.valid <= 1'b1;
+        update_q.predictor.idx <= s4_op_q.pred.idx;
+        update_q.predictor.first_2m <= (s4_size_q == PAGE_2M);
+      end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    pred_q <= '0;
-    if (sticky) begin
-      pred_q.idx <= fill_data.ctx_idx;
-      pred_q.set_seen_4k <= (fill_data.entry.size == PAGE_4K);
-      pred_q.set_seen_2m <= (fill_data.entry.size == PAGE_2M);
-    end else begin
-      pred_q.idx <= guess_take_head ? guess_head.idx : guess.idx;
-    end
-    if (guess_take_head || guess_take_new) begin
-      pred_q.set_first <= 1'b1;
-      pred_q.first_2m  <= guess_take_head ? guess_head.first_2m : guess.first_2m;
-    end
-  end
-
-  assign pred_out.valid = pred_valid_q;
-  assign pred_out.data  = pred_q;
+  assign pred_out.valid = update_q.sticky.valid || update_q.predictor.valid;
+  assign pred_out.data  = update_q;
 
   // status
   logic [PROBE_SLOTS-1:0] probe_stale;
@@ -722,6 +671,6 @@ module lgn_main_tlb
   assign perf.tlb_sram_read = (s4_valid_q && s4_read_q) || scan_compare;
 
   assign busy_o = s4_valid_q || (|probe_valid_q) || !rsp_empty || !fill_empty || inval_busy ||
-      inval_done || pred_valid_q || !guess_empty;
+      inval_done || pred_out.valid;
 
 endmodule

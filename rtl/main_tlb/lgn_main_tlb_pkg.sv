@@ -7,8 +7,6 @@ package lgn_main_tlb_pkg;
   localparam int unsigned RSP_BUF_DEPTH = 2;
   localparam int unsigned RSP_COUNT_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam int unsigned PROBE_SLOTS = 2;
-  localparam int unsigned GUESS_DEPTH = 2;
-  localparam int unsigned GUESS_COUNT_W = $clog2(GUESS_DEPTH + 1);
   localparam int unsigned SCAN_WAIT_W = $clog2(SCAN_MIN_PERIOD);
   localparam int unsigned ENTRY_W = $bits(tlb_entry_t);
 
