@@ -451,6 +451,42 @@ module lgn_main_tlb_formal
       !u_dut.u_superpage.grant_valid ||
       (u_dut.u_superpage.pinned_q & u_dut.u_superpage.grant) == '0);
 
+  // update port: each lane carries the event of the cycle before and nothing else, so no update
+  // waits longer than one cycle
+  pred_update_t update_expect;
+
+  always_ff @(posedge clk_i) begin
+    update_expect <= '0;
+    if (rst_ni && fill_valid_i && !inval_out.valid &&
+        fill_i.entry.size inside {PAGE_4K, PAGE_2M}) begin
+      update_expect.sticky <= '{
+          valid: 1'b1,
+          idx: fill_i.ctx_idx,
+          set_seen_4k: fill_i.entry.size == PAGE_4K,
+          set_seen_2m: fill_i.entry.size == PAGE_2M
+      };
+    end
+    if (rst_ni && u_dut.hit && u_dut.s4_second_q && !u_dut.s4_op_q.stale) begin
+      update_expect.predictor <= '{
+          valid: 1'b1,
+          idx: u_dut.s4_op_q.pred.idx,
+          first_2m: u_dut.s4_size_q == PAGE_2M
+      };
+    end
+  end
+
+  a_update_sticky :
+  assert property (@(posedge clk_i) !initialized || !rst_ni ||
+      pred_out.data.sticky == update_expect.sticky);
+
+  a_update_predictor :
+  assert property (@(posedge clk_i) !initialized || !rst_ni ||
+      pred_out.data.predictor == update_expect.predictor);
+
+  a_update_valid :
+  assert property (@(posedge clk_i) !initialized || !rst_ni ||
+      pred_out.valid == (pred_out.data.sticky.valid || pred_out.data.predictor.valid));
+
   // hard case: a scan held back by lookups, then a lookup of the covered page that reads the
   // watched entry before its set is scanned, and one after the invalidation has reported done
   logic held;

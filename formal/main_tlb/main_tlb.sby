@@ -1,5 +1,6 @@
 [tasks]
-stage
+stage full_size
+update full_size
 gone_state gone_small gone_prove
 gone_queues gone_small gone_prove
 gone_array gone_small gone_prove
@@ -9,6 +10,7 @@ gone_cover gone_small
 [options]
 timeout 900
 stage: mode prove
+update: mode prove
 gone_prove: mode prove
 gone_prove: depth 2
 gone_cover: mode cover
@@ -16,17 +18,19 @@ gone_cover: depth 24
 
 [engines]
 stage: abc pdr
+update: abc pdr
 gone_prove: smtbmc boolector
 gone_cover: smtbmc boolector
 
 [script]
-stage: read_slang --top lgn_main_tlb_formal lgn_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_sync_status_if.sv lgn_perf_if.sv lgn_sram_sp.sv lgn_fifo.sv lgn_rr_arb.sv lgn_main_tlb_pkg.sv lgn_main_tlb_sets.sv lgn_main_tlb_superpage.sv lgn_main_tlb_inval.sv lgn_main_tlb_fill_queue.sv lgn_main_tlb.sv lgn_main_tlb_formal.sv
+full_size: read_slang --top lgn_main_tlb_formal lgn_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_sync_status_if.sv lgn_perf_if.sv lgn_sram_sp.sv lgn_fifo.sv lgn_rr_arb.sv lgn_main_tlb_pkg.sv lgn_main_tlb_sets.sv lgn_main_tlb_superpage.sv lgn_main_tlb_inval.sv lgn_main_tlb_fill_queue.sv lgn_main_tlb.sv lgn_main_tlb_formal.sv
 gone_small: read_slang --top lgn_main_tlb_formal -G TLB_SETS=2 -D SMALL_ALPHABET lgn_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_sync_status_if.sv lgn_perf_if.sv lgn_sram_sp.sv lgn_fifo.sv lgn_rr_arb.sv lgn_main_tlb_pkg.sv lgn_main_tlb_sets.sv lgn_main_tlb_superpage.sv lgn_main_tlb_inval.sv lgn_main_tlb_fill_queue.sv lgn_main_tlb.sv lgn_main_tlb_formal.sv
 prep -top lgn_main_tlb_formal
 memory_map
 opt -fast
-stage: chformal -assert -remove c:a_covered_gone c:a_gone_*
-gone_small: chformal -assert -remove c:a_pin_kept c:a_sp_pin_kept c:a_credit_owed c:a_credit_held c:a_walk_credit
+stage: chformal -assert -remove c:a_covered_gone c:a_gone_* c:a_update_*
+update: chformal -assert -remove c:a_covered_gone c:a_gone_* c:a_pin_kept c:a_sp_pin_kept c:a_credit_* c:a_walk_credit c:a_inval_alone
+gone_small: chformal -assert -remove c:a_pin_kept c:a_sp_pin_kept c:a_credit_owed c:a_credit_held c:a_walk_credit c:a_update_*
 gone_state: chformal -assert -remove c:a_covered_gone c:a_gone_array c:a_gone_rsp_buffer c:a_gone_fill_queue c:a_gone_superpage
 gone_queues: chformal -assert -remove c:a_covered_gone c:a_gone_array c:a_gone_rsp_buffer
 gone_queues: chformal -assert2assume c:a_gone_home c:a_gone_read c:a_gone_scan c:a_gone_inval_stage c:a_gone_resolved c:a_gone_probe_slots c:a_gone_fill_home c:a_gone_rsp_count c:a_inval_alone

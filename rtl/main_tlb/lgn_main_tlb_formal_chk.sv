@@ -24,6 +24,16 @@ module lgn_main_tlb_formal_chk
     input logic probe_busy,
     input logic rsp_held,
 
+    // update port and its events
+    input logic                         sticky_event,
+    input logic         [CTX_IDX_W-1:0] sticky_idx,
+    input page_size_e                   sticky_size,
+    input logic                         predictor_event,
+    input logic         [CTX_IDX_W-1:0] predictor_idx,
+    input logic                         predictor_2m,
+    input logic                         update_valid,
+    input pred_update_t                 update,
+
     input logic                  set_fill,
     input logic                  set_fill_pinned,
     input logic                  sp_fill,
@@ -188,6 +198,38 @@ module lgn_main_tlb_formal_chk
   a_walk_credit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_valid && !walk_pin |-> credit_valid)
   else $error("request handed to the walker without its credit");
+
+  // every update on its lane in the cycle after its event, and nothing else there
+  pred_update_t update_expect;
+
+  always_ff @(posedge clk_i) begin
+    update_expect <= '0;
+    if (rst_ni && sticky_event) begin
+      update_expect.sticky <= '{
+          valid: 1'b1,
+          idx: sticky_idx,
+          set_seen_4k: sticky_size == PAGE_4K,
+          set_seen_2m: sticky_size == PAGE_2M
+      };
+    end
+    if (rst_ni && predictor_event) begin
+      update_expect.predictor <= '{valid: 1'b1, idx: predictor_idx, first_2m: predictor_2m};
+    end
+  end
+
+  a_update_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) update.sticky == update_expect.sticky)
+  else $error("sticky lane is not the fill of the cycle before");
+
+  a_update_predictor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update.predictor == update_expect.predictor)
+  else $error("predictor lane is not the second-probe hit of the cycle before");
+
+  a_update_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      update_valid == (update.sticky.valid || update.predictor.valid))
+  else $error("update port valid disagrees with its lanes");
 
   a_inval_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inval_valid |-> !probe_busy && !rsp_held)
