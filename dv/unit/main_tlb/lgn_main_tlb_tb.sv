@@ -154,16 +154,18 @@ module lgn_main_tlb_tb #(
   int cover_scan_due_full = 0;
   int cover_read_beside_probe = 0;
   int cover_pin_full = 0;
-  int cover_guess_merged = 0;
+  int cover_lanes_apart = 0;
+  int cover_lanes_same = 0;
 
-  // update port model: predictor updates waiting in hit order, and the update due next cycle
-  typedef struct {
-    logic [CTX_IDX_W-1:0] idx;
-    logic first_2m;
-  } guess_rec_t;
-  guess_rec_t port_guesses[$];
-  bit port_expect_valid = 0;
-  pred_update_t port_expect;
+  // update port model: the lanes due next cycle
+  pred_update_t port_expect = '0;
+  int sticky_lane_seen = 0;
+
+  // second-probe hits followed from their responses, by request ID, with their context index
+  int hit_watch[int];
+  bit hit_due = 0;
+  int hit_due_idx = 0;
+  bit hold_check_on = 0;
 
   // cycles a waiting scan step has gone without the array
   int scan_wait = 0;
@@ -377,7 +379,6 @@ module lgn_main_tlb_tb #(
       cover_hit_under_fill += int'(u_dut.hit && !u_dut.fill_empty);
       cover_duplicate += int'(!$onehot0(u_dut.way_hit));
       cover_read_beside_probe += int'(u_dut.to_probe && u_dut.op_read && (u_dut.in_set == '0));
-      cover_guess_merged += int'(u_dut.guess_take_head && u_dut.sticky);
       cover_pin_full += int'(u_dut.fill_arrive && u_dut.fill_small &&
                              u_dut.u_fill_queue.pin_fill && !u_dut.u_fill_queue.room);
       if (u_dut.u_inval.step_request_o) begin
@@ -403,8 +404,8 @@ module lgn_main_tlb_tb #(
       end
     end
     if (!rst_n) begin
-      port_guesses.delete();
-      port_expect_valid = 0;
+      port_expect = '0;
+      hit_due = 0;
       if (op_if.ready) fail("op_in ready during reset");
       if (!hold_op_in_reset) op_valid <= 1'b0;
       fill_valid <= 1'b0;
@@ -454,38 +455,59 @@ module lgn_main_tlb_tb #(
     end
   endtask
 
-  // update port: a sticky update in the cycle after its fill, and predictor updates in hit order,
-  // the oldest leaving unless a fill of another context arrives. Second-probe hits of requests that
-  // are not stale are read from the design, the port's answer to them is not.
+  // update port: each lane carries the event of the cycle before and is zero without one. Second-probe
+  // hits of requests that are not stale are read from the design, the port's answer to them is not.
   task automatic check_update_port();
-    bit sticky;
-    if (pred_if.valid != port_expect_valid ||
-        (port_expect_valid && pred_if.data != port_expect)) begin
-      fail($sformatf("update port %p (valid %0d), expected %p (valid %0d)", pred_if.data,
-                     pred_if.valid, port_expect, port_expect_valid));
-    end
-    sticky = fill_if.valid && !inval_if.valid &&
-        fill_if.data.entry.size inside {PAGE_4K, PAGE_2M};
-    if (u_dut.hit && u_dut.s4_second_q && !u_dut.s4_op_q.stale) begin
-      port_guesses.push_back('{idx: u_dut.s4_op_q.pred.idx, first_2m: u_dut.s4_size_q == PAGE_2M});
+    if (pred_if.valid != (port_expect.sticky.valid || port_expect.predictor.valid) ||
+        pred_if.data != port_expect) begin
+      fail($sformatf("update port %p (valid %0d), expected %p", pred_if.data, pred_if.valid,
+                     port_expect));
     end
     port_expect = '0;
-    port_expect_valid = sticky;
-    if (sticky) begin
-      port_expect.idx = fill_if.data.ctx_idx;
-      port_expect.set_seen_4k = fill_if.data.entry.size == PAGE_4K;
-      port_expect.set_seen_2m = fill_if.data.entry.size == PAGE_2M;
+    if (fill_if.valid && !inval_if.valid && fill_if.data.entry.size inside {PAGE_4K, PAGE_2M}) begin
+      port_expect.sticky.valid = 1'b1;
+      port_expect.sticky.idx = fill_if.data.ctx_idx;
+      port_expect.sticky.set_seen_4k = fill_if.data.entry.size == PAGE_4K;
+      port_expect.sticky.set_seen_2m = fill_if.data.entry.size == PAGE_2M;
     end
-    if (port_guesses.size() > 0 && (!sticky || port_guesses[0].idx == fill_if.data.ctx_idx)) begin
-      port_expect_valid = 1;
-      port_expect.idx = port_guesses[0].idx;
-      port_expect.set_first = 1;
-      port_expect.first_2m = port_guesses[0].first_2m;
-      void'(port_guesses.pop_front());
+    if (u_dut.hit && u_dut.s4_second_q && !u_dut.s4_op_q.stale) begin
+      port_expect.predictor.valid = 1'b1;
+      port_expect.predictor.idx = u_dut.s4_op_q.pred.idx;
+      port_expect.predictor.first_2m = u_dut.s4_size_q == PAGE_2M;
     end
-    if (port_guesses.size() > lgn_main_tlb_pkg::GUESS_DEPTH) begin
-      fail($sformatf("%0d predictor updates waiting", port_guesses.size()));
+  endtask
+
+  // a watched hit answered in cycle t, with the router ready, moves its predictor to 2 MiB on the
+  // predictor lane in cycle t + 1
+  task automatic check_watched_hits();
+    int id;
+    if (hit_due) begin
+      if (!pred_if.data.predictor.valid || int'(pred_if.data.predictor.idx) != hit_due_idx ||
+          !pred_if.data.predictor.first_2m) begin
+        fail($sformatf("second-probe hit of context %0d answered, predictor lane %p next cycle",
+                       hit_due_idx, pred_if.data.predictor));
+      end
+      hit_due = 0;
     end
+    if (rsp_if.valid && rsp_if.ready && rsp_if.data.kind == CRSP_XLATE) begin
+      id = int'(rsp_if.data.req.req.pid);
+      if (hit_watch.exists(id)) begin
+        hit_due = 1;
+        hit_due_idx = hit_watch[id];
+        hit_watch.delete(id);
+      end
+    end
+  endtask
+
+  // with the router ready and no invalidation, a second probe or an operation waits only while a
+  // forced fill or a due scan step takes the array
+  task automatic check_no_hold();
+    if (!hold_check_on || int'(u_dut.fill_count) >= FILL_DEPTH - 1 || u_dut.scan_forced ||
+        u_dut.rsp_count != '0) begin
+      return;
+    end
+    if (u_dut.probe_valid_q[0] && !u_dut.probe_go) fail("second probe held back");
+    if (op_if.valid && !op_if.ready && !u_dut.probe_valid_q[0]) fail("operation held back");
   endtask
 
   task automatic monitor();
@@ -566,20 +588,27 @@ module lgn_main_tlb_tb #(
     if (credit_if.valid) credits_seen[credit_if.data.port]++;
 
     check_update_port();
+    check_watched_hits();
+    check_no_hold();
 
-    if (pred_if.valid) begin
-      if (pred_if.data.set_seen_4k) begin
-        ctx[int'(pred_if.data.idx)].seen_4k = 1'b1;
-        sticky_seen[int'(pred_if.data.idx)][0]++;
+    if (pred_if.data.sticky.valid) begin
+      sticky_lane_seen++;
+      if (pred_if.data.sticky.set_seen_4k) begin
+        ctx[int'(pred_if.data.sticky.idx)].seen_4k = 1'b1;
+        sticky_seen[int'(pred_if.data.sticky.idx)][0]++;
       end
-      if (pred_if.data.set_seen_2m) begin
-        ctx[int'(pred_if.data.idx)].seen_2m = 1'b1;
-        sticky_seen[int'(pred_if.data.idx)][1]++;
+      if (pred_if.data.sticky.set_seen_2m) begin
+        ctx[int'(pred_if.data.sticky.idx)].seen_2m = 1'b1;
+        sticky_seen[int'(pred_if.data.sticky.idx)][1]++;
       end
-      if (pred_if.data.set_first) begin
-        ctx[int'(pred_if.data.idx)].first_2m = pred_if.data.first_2m;
-        guesses_seen++;
-      end
+    end
+    if (pred_if.data.predictor.valid) begin
+      ctx[int'(pred_if.data.predictor.idx)].first_2m = pred_if.data.predictor.first_2m;
+      guesses_seen++;
+    end
+    if (pred_if.data.sticky.valid && pred_if.data.predictor.valid) begin
+      if (pred_if.data.sticky.idx == pred_if.data.predictor.idx) cover_lanes_same++;
+      else cover_lanes_apart++;
     end
 
     if (perf_if.tlb_lookup) lookups_seen++;
@@ -1445,48 +1474,61 @@ module lgn_main_tlb_tb #(
     if (cover_read_beside_probe == reached) fail("no lookup read set 0 beside a first-probe miss");
   endtask
 
-  // second-probe hits of two contexts in a row while fills of a third take the update flow:
-  // every hit still moves its own predictor
-  task automatic test_guesses_beside_fills();
+  // second-probe hits beside fills in every cycle for long runs. Most runs fill contexts other
+  // than those of the hits, and every fourth run fills the hits' own contexts, so both lanes carry
+  // updates of two contexts and of one context in the same cycle. The 4 KiB fills go to sets that
+  // are multiples of four, away from the 2 MiB sets that the hits read.
+  task automatic test_updates_beside_fills();
+    localparam int ROUNDS = 12;
+    localparam int HITS = 16;
+    int run;
+    int c;
     int moves_before;
-    int merged_before;
+    int sticky_before;
+    int page;
     tlb_entry_t e;
+    pipe_op_t op;
     lookup(0, vpn_at(2, 'h0_0400), EXPECT_ANY);
     lookup(1, vpn_at(2, 'h0_0600), EXPECT_ANY);
     wait_idle();
     walker_on = 0;
+    rsp_ready_pct = 100;
+    op_gap_pct = 0;
     pred_override = 'b011;
-    moves_before = guesses_seen;
-    for (int r = 0; r < 60; r++) begin
-      lookup(r % 2, vpn_at(2, ((r % 2) ? 'h0_0600 : 'h0_0400) + 16 + r % 16), EXPECT_HIT);
+    hold_check_on = 1;
+    page = 0;
+    for (int r = 0; r <= ROUNDS; r++) begin
+      run = (r == ROUNDS) ? 240 : 40;
+      moves_before = guesses_seen;
+      sticky_before = sticky_lane_seen;
+      for (int h = 0; h < HITS; h++) begin
+        op = make_lookup(h % 2, vpn_at(2, ((h % 2) ? 'h0_0600 : 'h0_0400) + 16 + (r + h) % 32),
+                         acc());
+        hit_watch[int'(op.req.req.pid)] = h % 2;
+        send(op, EXPECT_HIT);
+      end
+      for (int f = 0; f < run; f++) begin
+        c = (r % 4 == 3) ? f % 2 : ((f % 2) ? 5 : 2);
+        void'(page_table(c, TAG_VPN_W'(vpn_at(0, 'h300 + 4 * page)), e));
+        page++;
+        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: CTX_IDX_W'(c)}, due: now + 2 + f,
+                            walked: now + 2 + f});
+      end
+      wait_idle();
+      if (guesses_seen - moves_before != HITS) begin
+        fail($sformatf("round %0d: %0d predictor updates for %0d second-probe hits", r,
+                       guesses_seen - moves_before, HITS));
+      end
+      if (sticky_lane_seen - sticky_before != run) begin
+        fail($sformatf("round %0d: %0d sticky updates for %0d fills", r,
+                       sticky_lane_seen - sticky_before, run));
+      end
     end
-    for (int k = 0; k < 60; k++) begin
-      void'(page_table(2, TAG_VPN_W'(vpn_at(0, 'h300 + k)), e));
-      fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 2}, due: now + 2 + 3 * (k / 2) + k % 2,
-                          walked: now + 2 + 3 * (k / 2) + k % 2});
-    end
-    wait_idle();
-    if (guesses_seen - moves_before != 60) begin
-      fail($sformatf("%0d predictor moves for 60 second-probe hits", guesses_seen - moves_before));
-    end
-
-    // fills of the hits' own contexts between those of another let waiting updates leave merged
-    moves_before = guesses_seen;
-    merged_before = cover_guess_merged;
-    for (int r = 0; r < 60; r++) begin
-      lookup(r % 2, vpn_at(2, ((r % 2) ? 'h0_0600 : 'h0_0400) + 16 + r % 16), EXPECT_HIT);
-    end
-    for (int k = 0; k < 60; k++) begin
-      int c;
-      c = (k % 4 < 2) ? 2 : k % 2;
-      void'(page_table(c, TAG_VPN_W'(vpn_at(0, 'h380 + k)), e));
-      fill_jobs.push_back('{fill: '{entry: e, ctx_idx: c}, due: now + 2 + k, walked: now + 2 + k});
-    end
-    wait_idle();
-    if (guesses_seen - moves_before != 60) begin
-      fail($sformatf("%0d predictor moves for 60 second-probe hits", guesses_seen - moves_before));
-    end
-    if (cover_guess_merged == merged_before) fail("no waiting predictor update left merged");
+    if (hit_watch.size() != 0) fail($sformatf("%0d watched hits never answered", hit_watch.size()));
+    if (cover_lanes_apart == 0) fail("no cycle with both lanes valid for two contexts");
+    if (cover_lanes_same == 0) fail("no cycle with both lanes valid for one context");
+    hit_watch.delete();
+    hold_check_on = 0;
     pred_override = -1;
     walker_on = 1;
   endtask
@@ -1706,8 +1748,8 @@ module lgn_main_tlb_tb #(
     test_refill_behind_inval();
     check_counts("refill behind an invalidation");
     do_reset();
-    test_guesses_beside_fills();
-    check_counts("predictor moves beside fills");
+    test_updates_beside_fills();
+    check_counts("updates beside fills in every cycle");
     do_reset();
     test_stale_predictor();
     check_counts("stale predictor index");
@@ -1760,6 +1802,8 @@ module lgn_main_tlb_tb #(
              cover_hit_under_fill, cover_duplicate);
     $display("covered: %0d scan steps due beside a fill, %0d set 0 reads beside a probe miss",
              cover_scan_due_full, cover_read_beside_probe);
+    $display("covered: %0d cycles with both update lanes for two contexts, %0d for one",
+             cover_lanes_apart, cover_lanes_same);
     if (cover_fill_forced == 0 || cover_scan_forced == 0 || cover_probe_second == 0 ||
         cover_rsp_full == 0 || cover_fill_hold == 0 || cover_pin_clash == 0 ||
         cover_hit_under_fill == 0 || cover_duplicate == 0) begin
