@@ -680,11 +680,12 @@ module lgn_ctx_cache_tb #(
       end
     end
 
-    if (pred_in.valid) begin
-      if (pred_in.data.set_first && pred_in.data.first_2m) ever_first[pred_in.data.idx] = 1;
-      if (pred_in.data.set_seen_4k) ever_4k[pred_in.data.idx] = 1;
-      if (pred_in.data.set_seen_2m) ever_2m[pred_in.data.idx] = 1;
-    end
+    if (pred_in.data.predictor.valid && pred_in.data.predictor.first_2m)
+      ever_first[pred_in.data.predictor.idx] = 1;
+    if (pred_in.data.sticky.valid && pred_in.data.sticky.set_seen_4k)
+      ever_4k[pred_in.data.sticky.idx] = 1;
+    if (pred_in.data.sticky.valid && pred_in.data.sticky.set_seen_2m)
+      ever_2m[pred_in.data.sticky.idx] = 1;
 
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (out_busy[t] && cycle - out_since[t] > TIMEOUT) begin
@@ -780,8 +781,17 @@ module lgn_ctx_cache_tb #(
     op_ready_q = $urandom_range(0, 99) < op_ready_rate;
     mem_req_ready_q = $urandom_range(0, 99) < mem_ready_rate;
 
-    pred_valid_q = $urandom_range(0, 99) < pred_rate;
-    pred_data_q = pred_update_t'($urandom);
+    // each lane on its own, with the fields of an idle lane zero as the main TLB sends them
+    pred_data_q = '0;
+    if ($urandom_range(0, 99) < pred_rate) begin
+      pred_data_q.sticky = sticky_update_t'($urandom);
+      pred_data_q.sticky.valid = 1'b1;
+    end
+    if ($urandom_range(0, 99) < pred_rate) begin
+      pred_data_q.predictor = predictor_update_t'($urandom);
+      pred_data_q.predictor.valid = 1'b1;
+    end
+    pred_valid_q = pred_data_q.sticky.valid || pred_data_q.predictor.valid;
 
     // response beats
     mem_rsp_valid_q = 0;
@@ -887,13 +897,45 @@ module lgn_ctx_cache_tb #(
     dir_mode = DIR_TWO_LEVEL;
   endtask
 
-  // directed: predictor bits kept per entry and cleared by a new fill
+  // one cycle of the update port, both lanes as given
+  task automatic send_update(sticky_update_t sticky, predictor_update_t predictor);
+    pred_data_q.sticky = sticky;
+    pred_data_q.predictor = predictor;
+    pred_valid_q = sticky.valid || predictor.valid;
+    if (predictor.valid && predictor.first_2m) ever_first[predictor.idx] = 1;
+    if (sticky.valid && sticky.set_seen_4k) ever_4k[sticky.idx] = 1;
+    if (sticky.valid && sticky.set_seen_2m) ever_2m[sticky.idx] = 1;
+    step();
+    pred_valid_q = 0;
+    pred_data_q  = '0;
+  endtask
+
+  // look a request up again and compare its entry's predictor and sticky bits
+  task automatic expect_bits(inout xreq_t r, input bit first_2m, input bit seen_4k,
+                             input bit seen_2m, input string what);
+    pipe_op_t op;
+    r.req.slot = r.req.slot + 1'b1;
+    single(r, op);
+    if (op.resolved || op.pred.first_2m != first_2m || op.pred.seen_4k != seen_4k ||
+        op.pred.seen_2m != seen_2m) begin
+      fail($sformatf("%s: device %h has bits %b%b%b, expected %b%b%b", what, r.req.did,
+                     op.pred.first_2m, op.pred.seen_4k, op.pred.seen_2m, first_2m, seen_4k,
+                     seen_2m));
+    end
+  endtask
+
+  // directed: predictor bits kept per entry and cleared by a new fill, with both lanes of the
+  // update port in one cycle for one entry and for two
   task automatic test_predictor();
     pipe_op_t op;
+    pipe_op_t other_op;
     xreq_t r;
+    xreq_t other;
     int device;
+    logic [CTX_IDX_W-1:0] a;
+    logic [CTX_IDX_W-1:0] b;
     logic [63:0] w0;
-    // a good S1 device without process IDs
+    // a good S1 device without process IDs, beside the S2 device 3, which has none either
     device = 0;
     w0 = {16'h0, 16'h0042, 16'h0007, 5'd0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 3'd2, 1'b1};
     write_dw(ctx_addr_of(dev_did[device]), w0);
@@ -909,44 +951,46 @@ module lgn_ctx_cache_tb #(
     if (op.resolved || op.ctx.mode != MODE_S1)
       fail($sformatf("predictor test: lookup expected, got %p", op));
     if (op.pred.first_2m || op.pred.seen_4k || op.pred.seen_2m) fail("fresh entry with bits set");
-    pred_valid_q = 1;
-    pred_data_q = '{
-        idx: op.pred.idx,
-        set_first: 1,
-        first_2m: 1,
-        set_seen_4k: 1,
-        set_seen_2m: 0
-    };
-    ever_first[op.pred.idx] = 1;
-    ever_4k[op.pred.idx] = 1;
-    step();
-    pred_valid_q = 0;
-    r.req.slot   = r.req.slot + 1'b1;
-    single(r, op);
-    if (op.resolved || !op.pred.first_2m || !op.pred.seen_4k || op.pred.seen_2m)
-      fail("predictor bits not kept");
-    pred_valid_q = 1;
-    pred_data_q = '{
-        idx: op.pred.idx,
-        set_first: 1,
-        first_2m: 0,
-        set_seen_4k: 0,
-        set_seen_2m: 1
-    };
-    ever_2m[op.pred.idx] = 1;
-    step();
-    pred_valid_q = 0;
-    r.req.slot   = r.req.slot + 1'b1;
-    single(r, op);
-    if (op.resolved || op.pred.first_2m || !op.pred.seen_4k || !op.pred.seen_2m)
-      fail("predictor bits not updated");
+    other = random_request(0);
+    other.req.did = dev_did[3];
+    other.req.vpn = 52'h456;
+    single(other, other_op);
+    if (other_op.resolved || other_op.ctx.mode != MODE_S2)
+      fail($sformatf("predictor test: lookup of device 3 expected, got %p", other_op));
+    a = op.pred.idx;
+    b = other_op.pred.idx;
+    if (a == b) fail("two devices in one context-cache entry");
+
+    // both lanes for one entry
+    send_update('{valid: 1, idx: a, set_seen_4k: 1, set_seen_2m: 0},
+                '{valid: 1, idx: a, first_2m: 1});
+    expect_bits(r, 1, 1, 0, "both lanes for one entry");
+    expect_bits(other, 0, 0, 0, "both lanes for one entry, the other entry");
+
+    // both lanes for two entries, each way round
+    send_update('{valid: 1, idx: b, set_seen_4k: 0, set_seen_2m: 1},
+                '{valid: 1, idx: a, first_2m: 0});
+    expect_bits(r, 0, 1, 0, "predictor lane beside a sticky lane of another entry");
+    expect_bits(other, 0, 0, 1, "sticky lane beside a predictor lane of another entry");
+    send_update('{valid: 1, idx: a, set_seen_4k: 0, set_seen_2m: 1},
+                '{valid: 1, idx: b, first_2m: 1});
+    expect_bits(r, 0, 1, 1, "sticky lane beside a predictor lane of another entry");
+    expect_bits(other, 1, 0, 1, "predictor lane beside a sticky lane of another entry");
+
+    // one lane alone, and the fields of an idle lane ignored
+    send_update('{valid: 1, idx: b, set_seen_4k: 1, set_seen_2m: 0},
+                '{valid: 0, idx: b, first_2m: 0});
+    expect_bits(other, 1, 1, 1, "sticky lane alone");
+    send_update('{valid: 0, idx: a, set_seen_4k: 0, set_seen_2m: 0},
+                '{valid: 1, idx: a, first_2m: 1});
+    expect_bits(r, 1, 1, 1, "predictor lane alone");
+
+    // a context invalidation clears one entry's bits and keeps the other's
     send_cmd('{kind: COP_INVAL, inval: '{scope: INV_CTX, did: dev_did[device], default: '0},
              pin_req: '0});
     repeat (5) step();
-    r.req.slot = r.req.slot + 1'b1;
-    single(r, op);
-    if (op.pred.first_2m || op.pred.seen_4k || op.pred.seen_2m)
-      fail("predictor bits survived a context invalidation");
+    expect_bits(r, 0, 0, 0, "refill after a context invalidation");
+    expect_bits(other, 1, 1, 1, "entry beside a context invalidation");
   endtask
 
   // directed: an unrelated invalidation during a directory walk; the waiter takes the walk's
