@@ -51,7 +51,9 @@ module lgn_main_tlb_ind_tb;
   typedef struct {
     pipe_op_t    op;
     int unsigned seq;
+    int unsigned offer;
     int unsigned accept;
+    int unsigned fill_level;
     bit          done;
     bit          hit;
     bit          walked;
@@ -93,6 +95,8 @@ module lgn_main_tlb_ind_tb;
   queued_op_t op_queue[$];
   queued_fill_t fill_queue[$];
 
+  int unsigned op_offer = 0;
+  int unsigned fill_level = 0;
   int unsigned inval_out_count = 0;
   int unsigned marker_count = 0;
   int unsigned inval_done_count = 0;
@@ -103,7 +107,7 @@ module lgn_main_tlb_ind_tb;
   int unsigned seen_2m_updates[NUM_CTX];
   int unsigned first_updates = 0;
 
-  // update port: second-probe hits, seen predictor updates and the fills behind sticky updates
+  // update port: second-probe hits, predictor-lane updates seen, and the sticky lane due next cycle
   typedef struct {
     int unsigned seq;
     int unsigned idx;
@@ -118,11 +122,15 @@ module lgn_main_tlb_ind_tb;
     int unsigned idx;
     bit          first_2m;
   } pred_seen_t;
+  typedef struct {
+    bit          valid;
+    int unsigned idx;
+    bit          set_seen_4k;
+    bit          set_seen_2m;
+  } sticky_want_t;
   probe_hit_t probe_hits[$];
   pred_seen_t pred_seen[$];
-  int unsigned sticky_fill_idx[int unsigned];
-  bit sticky_due = 1'b0;
-  pred_update_t sticky_want;
+  sticky_want_t sticky_want;
 
   // response path, for the cycle in which a response left the compare stage
   bit rsp_held = 1'b0;
@@ -137,10 +145,9 @@ module lgn_main_tlb_ind_tb;
   int unsigned stat_invals = 0;
   int unsigned stat_fills = 0;
   int unsigned stat_pins = 0;
-  int unsigned stat_held_updates = 0;
-  int unsigned stat_queued_updates = 0;
-  int unsigned stat_merged_updates = 0;
   int unsigned stat_pred_updates = 0;
+  int unsigned stat_lanes_same_idx = 0;
+  int unsigned stat_lanes_other_idx = 0;
   int unsigned stat_loose_hits = 0;
   int unsigned stat_optional_hits = 0;
 
@@ -460,11 +467,11 @@ module lgn_main_tlb_ind_tb;
     inval_out_count = 0;
     marker_count = 0;
     inval_done_count = 0;
+    fill_level = 0;
     first_updates = 0;
     probe_hits.delete();
     pred_seen.delete();
-    sticky_fill_idx.delete();
-    sticky_due = 1'b0;
+    sticky_want = '{default: 0};
     rsp_held = 1'b0;
     rsp_path_empty = 1'b1;
     foreach (credits_expected[p]) begin
@@ -507,52 +514,35 @@ module lgn_main_tlb_ind_tb;
     probe_hits.push_back(h);
   endfunction
 
-  function automatic bit update_held(longint slot, int unsigned idx);
-    if (slot < 0) return 0;
-    return sticky_fill_idx.exists(int'(slot)) && sticky_fill_idx[int'(slot)] != idx;
+  // an update on the predictor lane belongs to a hit whose response left the compare stage in the cycle before
+  function automatic bit update_fits(probe_hit_t h, pred_seen_t u);
+    return u.idx == h.idx && u.first_2m == h.first_2m && u.cycle >= h.hit_first + 1 &&
+        u.cycle <= h.hit_last + 1;
   endfunction
 
-  function automatic longint first_free_slot(longint from, int unsigned idx);
-    longint slot = from;
-    while (update_held(slot, idx)) slot++;
-    return slot;
+  // an update that fits an optional or stale hit is left to the next hit when only that one can explain it
+  function automatic bit update_for_next(int i, int next);
+    if (i + 1 >= probe_hits.size() || probe_hits[i+1].stale) return 0;
+    if (!update_fits(probe_hits[i+1], pred_seen[next])) return 0;
+    return !(next + 1 < pred_seen.size() && update_fits(probe_hits[i+1], pred_seen[next+1]));
   endfunction
 
-  // whether some hit cycle in the hit's range, behind an update that left in slot ahead, leaves in slot leave
-  function automatic bit update_fits(probe_hit_t h, longint ahead, longint leave);
-    longint hit_first = h.hit_first;
-    longint hit_last = h.hit_last;
-    longint start_first = (hit_first > ahead + 1) ? hit_first : ahead + 1;
-    longint start_last = (hit_last > ahead + 1) ? hit_last : ahead + 1;
-    longint free_slot = leave - 1;
-    if (leave <= ahead || leave < hit_first || update_held(leave, h.idx)) return 0;
-    while (free_slot >= start_first && update_held(free_slot, h.idx)) free_slot--;
-    if (start_last > leave) start_last = leave;
-    return ((free_slot + 1 > start_first) ? free_slot + 1 : start_first) <= start_last;
-  endfunction
-
-  // slots are cycles in which an update leaves the queue, and it is on pred_out one cycle later
   task automatic check_updates(string name, int unsigned cut_cycle);
     int next = 0;
-    longint ahead = -1;
-    longint ahead_before = -1;
     foreach (probe_hits[i]) begin
       probe_hit_t h = probe_hits[i];
-      longint start = (longint'(h.hit_first) > ahead + 1) ? h.hit_first : ahead + 1;
       bit fits;
 
-      // an update that leaves before this hit could have joined the queue belongs to no hit
-      while (next < pred_seen.size() && longint'(pred_seen[next].cycle) - 1 < start) begin
+      // hits leave the compare stage in response order, so an update before this hit's range belongs to none
+      while (next < pred_seen.size() && pred_seen[next].cycle <= h.hit_first) begin
         fail($sformatf("%s: predictor update %p without a second-probe hit", name, pred_seen[next]
              ));
         next++;
       end
 
-      fits = next < pred_seen.size() && pred_seen[next].idx == h.idx &&
-          pred_seen[next].first_2m == h.first_2m &&
-          update_fits(h, ahead, longint'(pred_seen[next].cycle) - 1);
+      fits = next < pred_seen.size() && update_fits(h, pred_seen[next]);
+      if (fits && (h.optional || h.stale) && update_for_next(i, next)) fits = 0;
       if (fits) begin
-        longint leave = longint'(pred_seen[next].cycle) - 1;
         if (h.stale)
           fail($sformatf(
                "%s: second-probe hit of stale op %0d (cycles %0d to %0d) moved the predictor in cycle %0d",
@@ -562,32 +552,19 @@ module lgn_main_tlb_ind_tb;
                h.hit_last,
                pred_seen[next].cycle
                ));
-        if (ahead_before >= longint'(h.hit_last))
-          fail($sformatf(
-               "%s: three predictor updates waiting after the hit of op %0d in cycle %0d",
-               name,
-               h.seq,
-               h.hit_last
-               ));
-        if (leave > longint'(h.hit_last)) stat_held_updates++;
-        if (ahead >= longint'(h.hit_last)) stat_queued_updates++;
-        ahead_before = ahead;
-        ahead = leave;
         next++;
       end else if (h.optional) begin
         stat_optional_hits++;
       end else if (!h.stale) begin
-        longint want = first_free_slot(start, h.idx) + 1;
-        if (cut_cycle != 0 && want >= longint'(cut_cycle)) break;
+        if (cut_cycle != 0 && h.hit_last + 1 >= cut_cycle) continue;
         fail($sformatf(
-             "%s: second-probe hit of op %0d (context %0d, %s, cycles %0d to %0d) wants its predictor update in cycle %0d, next seen %s",
+             "%s: second-probe hit of op %0d (context %0d, %s, response left the compare stage in cycles %0d to %0d) wants its predictor update one cycle later, next seen %s",
              name,
              h.seq,
              h.idx,
              h.first_2m ? "2 MiB" : "4 KiB",
              h.hit_first,
              h.hit_last,
-             want,
              (next < pred_seen.size()) ? $sformatf(
                  "%p", pred_seen[next]
              ) : "none"
@@ -609,7 +586,6 @@ module lgn_main_tlb_ind_tb;
     end
     probe_hits.delete();
     pred_seen.delete();
-    sticky_fill_idx.delete();
   endtask
 
   // drivers and monitors
@@ -640,7 +616,9 @@ module lgn_main_tlb_ind_tb;
           automatic op_record_t r;
           r.op = op;
           r.seq = op_seq;
+          r.offer = op_offer;
           r.accept = cycle;
+          r.fill_level = fill_level;
           r.done = 0;
           r.hit = 0;
           r.walked = 0;
@@ -812,52 +790,72 @@ module lgn_main_tlb_ind_tb;
         if (credits_seen[credit_out.data.port] > credits_expected[credit_out.data.port])
           fail($sformatf("extra credit on port %0d", credit_out.data.port));
       end
-      if (sticky_due) begin
-        if (!pred_out.valid)
+      if (pred_out.valid != (pred_out.data.sticky.valid || pred_out.data.predictor.valid))
+        fail($sformatf("pred_out valid %0d with lanes %p", pred_out.valid, pred_out.data));
+      if (!pred_out.valid && pred_out.data != '0)
+        fail($sformatf("pred_out not 0 without an update: %p", pred_out.data));
+      if (!pred_out.data.sticky.valid && pred_out.data.sticky != '0)
+        fail($sformatf("idle sticky lane not 0: %p", pred_out.data.sticky));
+      if (!pred_out.data.predictor.valid && pred_out.data.predictor != '0)
+        fail($sformatf("idle predictor lane not 0: %p", pred_out.data.predictor));
+
+      // sticky lane, exactly one cycle after its fill
+      if (sticky_want.valid) begin
+        if (!pred_out.data.sticky.valid)
           fail($sformatf(
                "no sticky update for the fill of context %0d in the cycle before", sticky_want.idx
                ));
-        else if (pred_out.data.idx != sticky_want.idx ||
-                 pred_out.data.set_seen_4k != sticky_want.set_seen_4k ||
-                 pred_out.data.set_seen_2m != sticky_want.set_seen_2m)
-          fail($sformatf("update %p, expected the sticky update %p", pred_out.data, sticky_want));
-      end else if (pred_out.valid && (pred_out.data.set_seen_4k || pred_out.data.set_seen_2m)) begin
-        fail($sformatf("sticky update %p without a fill in the cycle before", pred_out.data));
+        else if (pred_out.data.sticky.idx != sticky_want.idx ||
+                 pred_out.data.sticky.set_seen_4k != sticky_want.set_seen_4k ||
+                 pred_out.data.sticky.set_seen_2m != sticky_want.set_seen_2m)
+          fail($sformatf("sticky lane %p, expected %p", pred_out.data.sticky, sticky_want));
+      end else if (pred_out.data.sticky.valid) begin
+        fail($sformatf("sticky update %p without a fill in the cycle before", pred_out.data.sticky
+             ));
       end
-      if (pred_out.valid) begin
-        automatic pred_update_t u = pred_out.data;
-        if (!u.set_first && !u.set_seen_4k && !u.set_seen_2m) fail($sformatf("empty update %p", u));
-        if (!u.set_first && u.first_2m) fail($sformatf("first_2m set without set_first: %p", u));
-        if (u.set_seen_4k) begin
-          seen_4k_updates[u.idx]++;
-          pred_state[u.idx].seen_4k <= 1'b1;
+      if (pred_out.data.sticky.valid) begin
+        if (pred_out.data.sticky.set_seen_4k) begin
+          seen_4k_updates[pred_out.data.sticky.idx]++;
+          pred_state[pred_out.data.sticky.idx].seen_4k <= 1'b1;
         end
-        if (u.set_seen_2m) begin
-          seen_2m_updates[u.idx]++;
-          pred_state[u.idx].seen_2m <= 1'b1;
-        end
-        if (u.set_first) begin
-          automatic pred_seen_t seen;
-          seen.cycle = cycle;
-          seen.idx = u.idx;
-          seen.first_2m = u.first_2m;
-          pred_seen.push_back(seen);
-          first_updates++;
-          stat_pred_updates++;
-          if (u.set_seen_4k || u.set_seen_2m) stat_merged_updates++;
-          pred_state[u.idx].first_2m <= u.first_2m;
+        if (pred_out.data.sticky.set_seen_2m) begin
+          seen_2m_updates[pred_out.data.sticky.idx]++;
+          pred_state[pred_out.data.sticky.idx].seen_2m <= 1'b1;
         end
       end
 
+      // predictor lane, matched to second-probe hits by check_updates
+      if (pred_out.data.predictor.valid) begin
+        automatic pred_seen_t seen;
+        seen.cycle = cycle;
+        seen.idx = pred_out.data.predictor.idx;
+        seen.first_2m = pred_out.data.predictor.first_2m;
+        pred_seen.push_back(seen);
+        first_updates++;
+        stat_pred_updates++;
+        if (pred_out.data.sticky.valid) begin
+          if (pred_out.data.sticky.idx == pred_out.data.predictor.idx) stat_lanes_same_idx++;
+          else stat_lanes_other_idx++;
+        end
+        pred_state[pred_out.data.predictor.idx].first_2m <= pred_out.data.predictor.first_2m;
+      end
+
       // a 4 KiB or 2 MiB fill sets its sticky bit in the next cycle unless an invalidation passes now
-      sticky_due = fill_in.valid && !inval_out.valid &&
-          (fill_in.data.entry.size == PAGE_4K || fill_in.data.entry.size == PAGE_2M);
-      sticky_want = '0;
-      if (sticky_due) begin
+      sticky_want = '{default: 0};
+      if (fill_in.valid && !inval_out.valid &&
+          (fill_in.data.entry.size == PAGE_4K || fill_in.data.entry.size == PAGE_2M)) begin
+        sticky_want.valid = 1'b1;
         sticky_want.idx = fill_in.data.ctx_idx;
         sticky_want.set_seen_4k = (fill_in.data.entry.size == PAGE_4K);
         sticky_want.set_seen_2m = (fill_in.data.entry.size == PAGE_2M);
-        sticky_fill_idx[cycle] = fill_in.data.ctx_idx;
+      end
+
+      // fill queue level, one fill written in each cycle without an SRAM read
+      if (op_in.valid && op_in.ready && op_in.data.kind == POP_INVAL) fill_level = 0;
+      else begin
+        if (!perf.tlb_sram_read && fill_level > 0) fill_level--;
+        if (fill_in.valid && (fill_in.data.entry.size == PAGE_4K || fill_in.data.entry.size == PAGE_2M))
+          fill_level++;
       end
 
       // perf
@@ -875,6 +873,7 @@ module lgn_main_tlb_ind_tb;
           end
           op_in.valid <= 1'b1;
           op_in.data  <= q.op;
+          op_offer = cycle + 1;
         end else begin
           op_in.valid <= 1'b0;
         end
@@ -1184,7 +1183,7 @@ module lgn_main_tlb_ind_tb;
     end_phase_checks("sizes and probes");
   endtask
 
-  // runs of fills beside second-probe hits, for the order and delay of updates on pred_out
+  // short runs of fills beside second-probe hits, both lanes of pred_out in one cycle
   task automatic test_update_port();
     tlb_entry_t e4k = make_entry(1, 38'h0001_2005, PAGE_4K, 36'h0_1500_5);
     tlb_entry_t e2m = make_entry(1, 38'h0041_0000, PAGE_2M, 36'h0_7100_0);
@@ -1211,7 +1210,7 @@ module lgn_main_tlb_ind_tb;
       wait_quiet();
     end
 
-    // back-to-back second probes fill the queue of two while another context fills
+    // back-to-back second probes while another context fills
     for (int round = 0; round < 3; round++) begin
       start = cycle;
       for (int i = 0; i < 4; i++) begin
@@ -1228,6 +1227,154 @@ module lgn_main_tlb_ind_tb;
       wait_quiet();
     end
     end_phase_checks("update port");
+  endtask
+
+  // hit of context 1 in a run of fills, its update checked to the cycle
+  task automatic expect_in_run(string name, int unsigned seq, int max_level, bit second,
+                               bit first_2m, inout int unsigned checked);
+    op_record_t r;
+    bit found = 0;
+    if (!records.exists(seq) || !records[seq].done || !records[seq].hit) begin
+      fail($sformatf("%s: op %0d did not hit", name, seq));
+      return;
+    end
+    r = records[seq];
+
+    // a forced fill may take the SRAM, so timing is checked only well below that level. The level
+    // misses about two fills on their way into the queue, and none of the op's own reads.
+    if (max_level >= 0 && r.fill_level <= max_level) begin
+      checked++;
+      if (r.accept != r.offer)
+        fail($sformatf(
+             "%s: op %0d offered in cycle %0d and accepted in cycle %0d, fill queue at about %0d",
+             name,
+             seq,
+             r.offer,
+             r.accept,
+             r.fill_level
+             ));
+      if (r.out_cycle != r.accept + (second ? 3 : 1))
+        fail($sformatf(
+             "%s: op %0d accepted in cycle %0d answered in cycle %0d",
+             name,
+             seq,
+             r.accept,
+             r.out_cycle
+             ));
+    end
+
+    foreach (pred_seen[i]) begin
+      if (pred_seen[i].cycle != r.out_cycle + 1) continue;
+      found = 1;
+      if (!second)
+        fail($sformatf(
+             "%s: first-probe hit of op %0d moved the predictor: %p", name, seq, pred_seen[i]));
+      else if (pred_seen[i].idx != 1 || pred_seen[i].first_2m != first_2m)
+        fail($sformatf("%s: op %0d predictor update %p", name, seq, pred_seen[i]));
+    end
+    if (second && !found)
+      fail($sformatf(
+           "%s: op %0d answered in cycle %0d, no predictor update in cycle %0d",
+           name,
+           seq,
+           r.out_cycle,
+           r.out_cycle + 1
+           ));
+  endtask
+
+  // long runs of fills, one every cycle and mostly of other contexts, beside second-probe hits
+  task automatic test_fill_runs();
+    localparam int ROUNDS = 8;
+    tlb_entry_t e4k = make_entry(1, 38'h0001_4007, PAGE_4K, 36'h0_1600_7);
+    tlb_entry_t e2m = make_entry(1, 38'h0042_0000, PAGE_2M, 36'h0_7200_0);
+    int fill_ctx[4] = '{2, 3, 4, 7};
+    int unsigned checked = 0;
+    int unsigned same_before = stat_lanes_same_idx;
+    int unsigned other_before = stat_lanes_other_idx;
+    int unsigned first_seq;
+    int unsigned start;
+    int unsigned longest = 0;
+    pipe_op_t op;
+
+    fill(1, e4k);
+    fill(1, e2m);
+    wait_quiet();
+
+    // spaced 2 MiB second probe, 4 KiB second probe and first probe, each into an idle stage
+    for (int round = 0; round < ROUNDS; round++) begin
+      int unsigned length = 48 + 8 * round;
+      start = cycle + 2;
+      for (int k = 0; k < length; k++) begin
+        int ci = (round == ROUNDS - 1 || (round == ROUNDS - 2 && k % 2 == 0)) ? 1 :
+            fill_ctx[(round + k) % 4];
+        page_size_e size = (k % 5 == 2) ? PAGE_2M : (k % 11 == 7) ? PAGE_1G : PAGE_4K;
+        logic [TAG_VPN_W-1:0] vpn;
+        case (size)
+          PAGE_4K: vpn = 38'h0003_0110 + 38'(k) + 38'(512 * round);
+          PAGE_2M: vpn = 38'h0050_0000 + 38'(512 * (384 + k)) + 38'(1 << 18) * 38'(round);
+          default: vpn = 38'h0100_0000 + 38'(k << 18);
+        endcase
+        fill(ci, make_entry(ci, vpn, size, 36'h0_3a00_0 + 36'(k)), start + k);
+      end
+      first_seq = op_seq + 1;
+      for (int i = 0; i < 3; i++) begin
+        while (cycle + 1 < start + 8 + 12 * i) tick();
+        op = make_lookup(1, (i == 1) ? e4k.vpn : e2m.vpn + 1 + i + 4 * round, acc(0, 0, 0), i,
+                         round % 16);
+        op.pred.seen_4k = 1;
+        op.pred.seen_2m = 1;
+        op.pred.first_2m = (i != 0);
+        send(op);
+      end
+      wait_quiet();
+      for (int i = 0; i < 3; i++)
+      expect_in_run($sformatf("fill run %0d op %0d", round, i), first_seq + i,
+                    int'(TLB_FILLQ_DEPTH) - 5, i < 2, i == 0, checked);
+    end
+    $display("fill runs: %0d of %0d spaced ops offered below the forced-fill level", checked,
+             3 * ROUNDS);
+    if (checked < 2 * ROUNDS)
+      fail($sformatf("fill runs: only %0d ops offered below the forced-fill level", checked));
+    if (stat_lanes_other_idx == other_before)
+      fail("fill runs: no predictor update beside a sticky update of another context");
+    if (stat_lanes_same_idx == same_before)
+      fail("fill runs: no predictor update beside a sticky update of its own context");
+
+    // back-to-back second probes through a long run, where forced fills may hold ops but never updates
+    for (int round = 0; round < 3; round++) begin
+      start = cycle + 2;
+      for (int k = 0; k < 80; k++) begin
+        int ci = fill_ctx[k%4];
+        fill(ci, make_entry(
+             ci,
+             38'h0003_4110 + 38'(k) + 38'(512 * round),
+             (k % 4 == 1) ? PAGE_2M : PAGE_4K,
+             36'h0_3b00_0 + 36'(k)
+             ), start + k);
+      end
+      while (cycle + 1 < start + 6 + 10 * round) tick();
+      first_seq = op_seq + 1;
+      for (int i = 0; i < 8; i++) begin
+        op = make_lookup(1, (i % 2) ? e4k.vpn : e2m.vpn + 40 + i + 8 * round, acc(0, 0, 0), i % 4,
+                         8 + i);
+        op.pred.seen_4k = 1;
+        op.pred.seen_2m = 1;
+        op.pred.first_2m = i % 2;
+        send(op);
+      end
+      wait_quiet();
+      for (int i = 0; i < 8; i++) begin
+        expect_in_run($sformatf("dense run %0d op %0d", round, i), first_seq + i, -1, 1, !(i % 2),
+                      checked);
+        if (records.exists(
+                first_seq + i
+            ) && records[first_seq+i].out_cycle - records[first_seq+i].offer > longest)
+          longest = records[first_seq+i].out_cycle - records[first_seq+i].offer;
+      end
+    end
+    $display("fill runs: longest answer of a back-to-back op in a run %0d cycles after its offer",
+             longest);
+    end_phase_checks("fill runs");
   endtask
 
   task automatic test_pinning();
@@ -1767,6 +1914,7 @@ module lgn_main_tlb_ind_tb;
 
     test_sizes_and_probes();
     test_update_port();
+    test_fill_runs();
     test_pinning();
     test_fill_queue();
     test_invalidation();
@@ -1777,8 +1925,8 @@ module lgn_main_tlb_ind_tb;
     $display("main TLB: %0d hits, %0d walks, %0d fills, %0d invalidations, %0d pin hits",
              stat_hits, stat_walks, stat_fills, stat_invals, stat_pins);
     $display(
-        "main TLB: %0d predictor updates, %0d merged with a sticky update, %0d held, %0d behind another",
-        stat_pred_updates, stat_merged_updates, stat_held_updates, stat_queued_updates);
+        "main TLB: %0d predictor updates, %0d beside a sticky update of their own context, %0d beside one of another",
+        stat_pred_updates, stat_lanes_same_idx, stat_lanes_other_idx);
     $display(
         "main TLB: %0d second-probe hits placed within a range of cycles, %0d optional hits without an update",
         stat_loose_hits, stat_optional_hits);
