@@ -1241,7 +1241,7 @@ module lgn_main_tlb_ind_tb;
     r = records[seq];
 
     // a forced fill may take the SRAM, so timing is checked only well below that level. The level
-    // misses about two fills on their way into the queue, and none of the op's own reads.
+    // at acceptance does not yet count the reads of this op or of the ops just ahead of it.
     if (max_level >= 0 && r.fill_level <= max_level) begin
       checked++;
       if (r.accept != r.offer)
