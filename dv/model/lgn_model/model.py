@@ -98,11 +98,18 @@ class Outcome:
     stallable: bool = False
     reads: tuple = ()
     updates: tuple = ()
+    atomics: tuple = ()
+    events: tuple = ()
+    restarts: tuple = ()
     epoch: int = 0
 
     @property
     def fault(self):
         return self.cause is not None
+
+    @property
+    def reads_since_restart(self):
+        return len(self.reads) - (self.restarts[-1] if self.restarts else 0)
 
     def signature(self):
         if self.fault:
@@ -398,7 +405,7 @@ class IommuModel:
 
     # one translation at one epoch
 
-    def fault_outcome(self, access, cause, context=None, gpa=0, s1_table=False, reads=(), epoch=0, tags=None):
+    def fault_outcome(self, access, cause, context=None, gpa=0, s1_table=False, reads=(), epoch=0, tags=None, walk=None):
         pide = bool(getattr(context, "pide", False))
         suppress = bool(getattr(context, "suppress", False))
         stall = bool(getattr(context, "stall", False))
@@ -418,11 +425,25 @@ class IommuModel:
             )
         stallable = cause in WALKER_CAUSES and stall and not suppress and record is not None
         kind, vmid, asid = tags or (None, 0, 0)
+        # an A set early on a table page's stage-2 leaf stays set when the walk faults later
+        updates = tuple(walk.updates) if walk else ()
+        atomics = tuple(walk.atomics) if walk else ()
+        events = tuple(walk.events) if walk else ()
         return Outcome(
-            cause=cause, record=record, stallable=stallable, reads=tuple(reads), epoch=epoch, kind=kind, vmid=vmid, asid=asid
+            cause=cause,
+            record=record,
+            stallable=stallable,
+            reads=tuple(reads),
+            updates=updates,
+            atomics=atomics,
+            events=events,
+            epoch=epoch,
+            kind=kind,
+            vmid=vmid,
+            asid=asid,
         )
 
-    def translate_with(self, access, context, epoch, cached_epoch=None):
+    def translate_with(self, access, context, epoch, cached_epoch=None, interference=None):
         """Walk with a resolved context against memory at an epoch, with walk-cache entries from cached_epoch."""
         address = access.address
         if isinstance(context, ContextFault):
@@ -435,7 +456,16 @@ class IommuModel:
         try:
             if context.mode == Mode.S1:
                 walk, leaf = translate_stage1(
-                    self.memory, context.s1_format, context.s1_root, address, access, context.sum, context.ade, epoch, cached_epoch
+                    self.memory,
+                    context.s1_format,
+                    context.s1_root,
+                    address,
+                    access,
+                    context.sum,
+                    context.ade,
+                    epoch,
+                    cached_epoch,
+                    interference,
                 )
                 size = s1_size = leaf.size
                 global_ = leaf.global_
@@ -443,7 +473,7 @@ class IommuModel:
                 gpa_page = None
             elif context.mode == Mode.S2:
                 walk, leaf = translate_stage2(
-                    self.memory, context.s2_format, context.s2_root, address, access, context.ade, epoch, cached_epoch
+                    self.memory, context.s2_format, context.s2_root, address, access, context.ade, epoch, cached_epoch, interference
                 )
                 size = s1_size = leaf.size
                 global_ = False
@@ -462,6 +492,7 @@ class IommuModel:
                     context.ade,
                     epoch,
                     cached_epoch,
+                    interference,
                 )
                 s1_size = s1_leaf.size
                 size = min(s1_leaf.size, s2_leaf.size)
@@ -469,9 +500,8 @@ class IommuModel:
                 pa = s2_leaf.address
                 gpa_page = s1_leaf.address & ~(size - 1)
         except WalkFault as fault:
-            reads = ()
             return self.fault_outcome(
-                access, fault.cause, context, fault.gpa, fault.s1_table, reads=reads, epoch=epoch, tags=tags
+                access, fault.cause, context, fault.gpa, fault.s1_table, epoch=epoch, tags=tags, walk=fault.walk
             )
         return Outcome(
             pa=pa,
@@ -484,11 +514,18 @@ class IommuModel:
             gpa_page=gpa_page,
             reads=tuple(walk.reads),
             updates=tuple(walk.updates),
+            atomics=tuple(walk.atomics),
+            events=tuple(walk.events),
+            restarts=tuple(walk.restarts),
             epoch=epoch,
         )
 
-    def translate(self, access, epoch=None):
-        """The answer a block with empty caches gives at an epoch (default: now)."""
+    def translate(self, access, epoch=None, interference=None):
+        """The answer a block with empty caches gives at an epoch (default: now).
+
+        interference maps a PTE address to the value that another agent
+        stores there just after the walk's first read of it.
+        """
         if epoch is None:
             epoch = self.seal()
         if self.dir_mode == DirMode.OFF:
@@ -498,7 +535,7 @@ class IommuModel:
                 return Outcome(cause=Cause.ACCESS_FAULT, record=None, epoch=epoch)
             return Outcome(pa=access.address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch)
         context = self.read_context(access.did, access.pid, epoch)
-        return self.translate_with(access, context, epoch)
+        return self.translate_with(access, context, epoch, interference=interference)
 
     # legal answers while caches may hold older state
 

@@ -18,6 +18,7 @@ from .formats import (
 from .memory import BusError
 
 GIB = 1 << 30
+WALK_READ_LIMIT = 24
 
 
 @dataclass(frozen=True)
@@ -55,6 +56,13 @@ class WalkFault(Exception):
         self.cause = cause
         self.gpa = gpa
         self.s1_table = s1_table
+        self.walk = None
+
+
+class CompareFailed(Exception):
+    def __init__(self, step):
+        super().__init__(f"AtomicCompare failed, walk restarts at read {step}")
+        self.step = step
 
 
 @dataclass
@@ -64,23 +72,46 @@ class Leaf:
     pte: int
     global_: bool
     pte_address: int
+    step: int = 0
+    gpa: int = 0
 
 
 @dataclass
 class Walk:
-    """One walk of one stage or of both. Keeps every read and update in order."""
+    """One walk of one stage or of both. Keeps every read and AtomicCompare in order.
+
+    A failed AtomicCompare restarts the walk at the read of the PTE that
+    changed. The reads before that point are replayed from the trace of the
+    attempt, with the walk's own successful updates applied, so they are
+    neither issued nor counted again.
+    """
 
     memory: object
     epoch: int = None
     ade: bool = False
     cached_epoch: int = None
+    interference: dict = field(default_factory=dict)
     reads: list = field(default_factory=list)
     updates: list = field(default_factory=list)
+    atomics: list = field(default_factory=list)
+    events: list = field(default_factory=list)
+    restarts: list = field(default_factory=list)
     pending: list = field(default_factory=list)
     overlay: dict = field(default_factory=dict)
+    trace: list = field(default_factory=list)
+    replay: list = field(default_factory=list)
+    known: dict = field(default_factory=dict)
+    interfered: set = field(default_factory=set)
 
-    def read(self, address):
-        self.reads.append(address)
+    @property
+    def reads_since_restart(self):
+        return len(self.reads) - (self.restarts[-1] if self.restarts else 0)
+
+    @property
+    def failed_compares(self):
+        return sum(1 for _, compare, _, original in self.atomics if original is not None and original != compare)
+
+    def current(self, address):
         if address in self.overlay:
             if address >> PAGE_SHIFT in self.memory.error_pages:
                 raise BusError(address)
@@ -92,25 +123,67 @@ class Walk:
                 return older
         return self.memory.read64(address, self.epoch)
 
-    def schedule(self, address, wanted):
-        self.pending.append((address, wanted))
+    def read(self, address):
+        step = len(self.trace)
+        if step < len(self.replay):
+            replayed, value = self.replay[step]
+            assert replayed == address, f"replayed read {replayed:#x} differs from {address:#x}"
+        else:
+            self.reads.append(address)
+            self.events.append(("read", address))
+            value = self.current(address)
+            if address in self.interference and address not in self.interfered:
+                self.interfered.add(address)
+                self.overlay[address] = self.interference[address]
+        self.trace.append((address, value))
+        self.known[address] = value
+        return value
+
+    def update(self, address, wanted, step):
+        """One AtomicCompare that sets wanted on the walk's own copy of the PTE."""
+        compare = self.known[address]
+        swap = compare | wanted
+        if swap == compare:
+            return
+        self.events.append(("compare", address))
+        if address >> PAGE_SHIFT in self.memory.atomic_error_pages:
+            self.atomics.append((address, compare, swap, None))
+            raise WalkFault(Cause.ACCESS_FAULT)
+        original = self.current(address)
+        self.atomics.append((address, compare, swap, original))
+        if original != compare:
+            raise CompareFailed(step)
+        self.overlay[address] = swap
+        self.updates.append((address, compare, swap))
+        self.known[address] = swap
+        if self.trace[step][0] == address:
+            self.trace[step] = (address, swap)
 
     def commit(self):
         """Make the deferred A/D updates in walk order, once every check has passed."""
-        for address, wanted in self.pending:
-            old = self.overlay.get(address)
-            if old is None:
-                old = self.memory.read64(address, self.epoch)
-            new = old | wanted
-            if new != old:
-                if address >> PAGE_SHIFT in self.memory.atomic_error_pages:
-                    raise WalkFault(Cause.ACCESS_FAULT)
-                self.updates.append((address, old, new))
-                self.overlay[address] = new
-        self.pending = []
+        pending, self.pending = self.pending, []
+        for address, wanted, step in pending:
+            self.update(address, wanted, step)
 
-    def stage(self, fmt, root_ppn, address, access, guest, sum_=False, table_address=None):
-        """Walk one stage; access is 'r', 'w' or 'x'; guest selects stage-2 rules."""
+    def run(self, body):
+        while True:
+            self.trace = []
+            self.pending = []
+            try:
+                return body()
+            except CompareFailed as failed:
+                self.replay = self.trace[: failed.step]
+                self.restarts.append(len(self.reads))
+            except WalkFault as fault:
+                fault.walk = self
+                raise
+
+    def stage(self, fmt, root_ppn, address, access, guest, sum_=False, table_address=None, early=False):
+        """Walk one stage; access is 'r', 'w' or 'x'; guest selects stage-2 rules.
+
+        An early walk makes its leaf's A/D update at once instead of after
+        the last check of the walk.
+        """
         cause = Cause.GUEST_PAGE_FAULT if guest else Cause.S1_PAGE_FAULT
         fault_gpa = address if guest else 0
         system_ppn = table_address is None
@@ -125,6 +198,7 @@ class Walk:
                 pte = self.read(physical)
             except BusError:
                 raise WalkFault(Cause.ACCESS_FAULT) from None
+            step = len(self.trace) - 1
             leaf = bool(pte & (PTE_R | PTE_X))
             if not pte & PTE_V or (pte & PTE_W and not pte & PTE_R) or pte & PTE_RESERVED:
                 raise WalkFault(cause, gpa=fault_gpa)
@@ -142,10 +216,14 @@ class Walk:
                 if pte & wanted != wanted:
                     if not self.ade:
                         raise WalkFault(cause, gpa=fault_gpa)
-                    target = table_address(entry_address, write=True) if table_address else physical
-                    self.schedule(target, wanted)
+                    if early:
+                        self.update(physical, wanted, step)
+                    else:
+                        if table_address:
+                            table_address.leaf_written()
+                        self.pending.append((physical, wanted, step))
                 output = ((pte_ppn(pte) << PAGE_SHIFT) & ~(size - 1)) | (address & (size - 1))
-                return Leaf(output, size, pte, global_ and not guest, physical)
+                return Leaf(output, size, pte, global_ and not guest, physical, step, address)
             table = pte_ppn(pte) << PAGE_SHIFT
         raise AssertionError("unreachable")
 
@@ -181,36 +259,81 @@ def access_type(access):
     return AccessType(kind, access.priv)
 
 
-def translate_stage1(memory, fmt, root_ppn, address, access, sum_=False, ade=False, epoch=None, cached_epoch=None):
-    walk = Walk(memory, epoch, ade, cached_epoch)
-    leaf = walk.stage(fmt, root_ppn, address, access_type(access), guest=False, sum_=sum_)
-    walk.commit()
-    return walk, leaf
-
-
-def translate_stage2(memory, fmt, root_ppn, gpa, access, ade=False, epoch=None, cached_epoch=None):
-    walk = Walk(memory, epoch, ade, cached_epoch)
-    leaf = walk.stage(fmt, root_ppn, gpa, access_type(access), guest=True)
-    walk.commit()
-    return walk, leaf
-
-
-def translate_nested(
-    memory, s1_fmt, s1_root, s2_fmt, s2_root, address, access, sum_=False, ade=False, epoch=None, cached_epoch=None
+def translate_stage1(
+    memory, fmt, root_ppn, address, access, sum_=False, ade=False, epoch=None, cached_epoch=None, interference=None
 ):
-    walk = Walk(memory, epoch, ade, cached_epoch)
+    walk = Walk(memory, epoch, ade, cached_epoch, dict(interference or {}))
 
-    def table_address(gpa, write=False):
-        kind = AccessType("w" if write else "r", False)
+    def body():
+        leaf = walk.stage(fmt, root_ppn, address, access_type(access), guest=False, sum_=sum_)
+        walk.commit()
+        return leaf
+
+    return walk, walk.run(body)
+
+
+def translate_stage2(memory, fmt, root_ppn, gpa, access, ade=False, epoch=None, cached_epoch=None, interference=None):
+    walk = Walk(memory, epoch, ade, cached_epoch, dict(interference or {}))
+
+    def body():
+        leaf = walk.stage(fmt, root_ppn, gpa, access_type(access), guest=True)
+        walk.commit()
+        return leaf
+
+    return walk, walk.run(body)
+
+
+class TablePages:
+    """Stage-2 translation of the stage-1 table pages of one nested walk.
+
+    Keeps the stage-2 leaf of the last table page, which the stage-1 leaf's
+    own update needs with W=1 and gets D on.
+    """
+
+    def __init__(self, walk, fmt, root_ppn):
+        self.walk = walk
+        self.fmt = fmt
+        self.root_ppn = root_ppn
+        self.kept = None
+
+    def __call__(self, gpa):
         try:
-            leaf = walk.stage(s2_fmt, s2_root, gpa, kind, guest=True)
+            self.kept = self.walk.stage(self.fmt, self.root_ppn, gpa, AccessType("r"), guest=True, early=True)
         except WalkFault as fault:
             if fault.cause == Cause.GUEST_PAGE_FAULT:
                 raise WalkFault(Cause.GUEST_PAGE_FAULT, gpa=gpa, s1_table=True) from None
             raise
-        return leaf.address
+        return self.kept.address
 
-    s1_leaf = walk.stage(s1_fmt, s1_root, address, access_type(access), guest=False, sum_=sum_, table_address=table_address)
-    s2_leaf = walk.stage(s2_fmt, s2_root, s1_leaf.address, access_type(access), guest=True)
-    walk.commit()
+    def leaf_written(self):
+        kept = self.kept
+        if not kept.pte & PTE_W:
+            raise WalkFault(Cause.GUEST_PAGE_FAULT, gpa=kept.gpa, s1_table=True)
+        self.walk.pending.append((kept.pte_address, PTE_A | PTE_D, kept.step))
+
+
+def translate_nested(
+    memory,
+    s1_fmt,
+    s1_root,
+    s2_fmt,
+    s2_root,
+    address,
+    access,
+    sum_=False,
+    ade=False,
+    epoch=None,
+    cached_epoch=None,
+    interference=None,
+):
+    walk = Walk(memory, epoch, ade, cached_epoch, dict(interference or {}))
+
+    def body():
+        table_pages = TablePages(walk, s2_fmt, s2_root)
+        s1_leaf = walk.stage(s1_fmt, s1_root, address, access_type(access), guest=False, sum_=sum_, table_address=table_pages)
+        s2_leaf = walk.stage(s2_fmt, s2_root, s1_leaf.address, access_type(access), guest=True)
+        walk.commit()
+        return s1_leaf, s2_leaf
+
+    s1_leaf, s2_leaf = walk.run(body)
     return walk, s1_leaf, s2_leaf
