@@ -127,7 +127,9 @@ class WalkerMemory:
     Backed by the model's memory, so table reads see every software edit
     and accessed/dirty updates land where the model reads them. Listeners
     see every transaction: on_read(read), on_write(write, original) where
-    original is the value an AtomicCompare returned.
+    original is the value an AtomicCompare returned. An after_read hook runs
+    once the read's data has been taken, so a store made there is seen by
+    the next access only.
     """
 
     def __init__(self, dut, prefix, clock, reset, memory, rng, latency=150, busy=0.2):
@@ -143,6 +145,7 @@ class WalkerMemory:
         self.write_listeners = []
         self.last_beat_listeners = []
         self.before_atomic = None
+        self.after_read = None
         self.errors = []
         self.cycle = 0
         self.signals = {name: getattr(dut, f"{prefix}_{name}") for name in self.SIGNALS}
@@ -202,6 +205,8 @@ class WalkerMemory:
             for listener in self.read_listeners:
                 listener(read)
             self.queue_read(read)
+            if self.after_read is not None:
+                self.after_read(read)
         if self.value("awvalid") and self.value("awready"):
             self.pending_aw.append(
                 WalkerWrite(

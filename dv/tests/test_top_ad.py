@@ -1,12 +1,18 @@
+from collections import defaultdict
+
 import pyuvm
 from env import TopTest
 from images import KIB4, READ_WRITE, Allocator, Space
+from scoreboard import WALK_IDS
 
-from lgn_model.formats import PTE_A, PTE_D, PTE_U, Access, DeviceContext, Mode, make_pte
+from lgn_model.formats import PTE_A, PTE_D, PTE_U, PTE_V, Access, Command, DeviceContext, Mode, Opcode, Reg, make_pte
+from lgn_model.walk import WALK_READ_LIMIT
 
 DID = 0x0071
 PAGE = 0x0500_0000
 CLEAN = READ_WRITE & ~(PTE_A | PTE_D)
+SOFTWARE_BIT = 1 << 8
+GIB512_SHIFT = 39
 
 
 @pyuvm.test()
@@ -87,3 +93,200 @@ class AtomicCompareAgainstSoftwareWrite(TopTest):
         self.check(final == make_pte(new >> 12, 1 | CLEAN | PTE_A), f"PTE {final:#x} after the retried update")
         failed = [update for update in self.scoreboard.updates if update[3] != update[1]]
         self.check(len(failed) == 1 and len(self.scoreboard.updates) == 2, f"updates {self.scoreboard.updates}")
+
+
+class WalkTrace:
+    """Reads and AtomicCompares of the walk slots on the walker port, in order, per AXI ID."""
+
+    def __init__(self, walker):
+        self.events = defaultdict(list)
+        self.restarts = defaultdict(list)
+        walker.read_listeners.append(self.read)
+        walker.write_listeners.append(self.write)
+
+    def read(self, read):
+        if read.axi_id in WALK_IDS:
+            self.events[read.axi_id].append(("read", read.address))
+
+    def write(self, write, original):
+        if write.atop:
+            self.events[write.axi_id].append(("compare", write.address))
+            compare = write.beats[0][0]
+            if original is not None and original != compare:
+                self.restarts[write.axi_id].append(len(self.events[write.axi_id]))
+
+    def clear(self):
+        self.events.clear()
+        self.restarts.clear()
+
+    def reads_since_restart(self, slot):
+        start = self.restarts[slot][-1] if self.restarts[slot] else 0
+        return sum(1 for kind, _ in self.events[slot][start:] if kind == "read")
+
+
+class GuestTablePages:
+    """Gives each stage-1 table page a guest page of its own 512 GiB region, mapped by a clean stage-2 leaf."""
+
+    def __init__(self, test, stage2):
+        self.test = test
+        self.stage2 = stage2
+        self.pages = {}
+        self.region = 1
+
+    def take(self, size=KIB4, align=None):
+        gpa = self.region << GIB512_SHIFT
+        self.region += 1
+        self.pages[gpa] = self.test.image.tables.take()
+        self.stage2.map(gpa, self.pages[gpa], KIB4, CLEAN | PTE_U)
+        return gpa
+
+    def translate(self, gpa):
+        return self.pages[gpa & ~0xFFF] | (gpa & 0xFFF)
+
+
+class CleanNestedTables(TopTest):
+    """Sv48 over Sv48x4 tables whose every leaf lacks A and D, walked with ADE=1 and a cold walk cache.
+
+    Every stage-1 table page and data page lies in its own 512 GiB guest
+    region, so no stage-2 translation of a walk shares a non-leaf entry with
+    another and every walk-cache lookup of the walk misses.
+    """
+
+    data_region = 0x100
+
+    async def build(self, vas):
+        directory = await self.setup_two_level()
+        await self.write_reg(Reg.CTRL, 0x02)
+        self.trace = WalkTrace(self.env.walker)
+        self.stage2 = self.image.stage2("sv48x4")
+        self.guest_pages = GuestTablePages(self, self.stage2)
+        self.space = Space(self.model, self.guest_pages.translate)
+        self.stage1 = self.image.stage1("sv48", self.space, self.guest_pages)
+        self.gpas = {}
+        for index, va in enumerate(vas):
+            self.gpas[va] = (self.data_region + index) << GIB512_SHIFT
+            self.stage1.map(va, self.gpas[va], KIB4, CLEAN)
+            self.stage2.map(self.gpas[va], self.image.data_page(), KIB4, CLEAN | PTE_U)
+        directory.set_context(
+            DID,
+            DeviceContext(
+                mode=Mode.NESTED,
+                s1_sv48=True,
+                s2_sv48=True,
+                vmid=6,
+                asid=7,
+                ade=True,
+                s1_root_ppn=self.stage1.root_ppn,
+                s2_root_ppn=self.stage2.root_ppn,
+            ),
+        )
+
+    def table_leaf(self, va, level):
+        """Stage-2 leaf of the page of the stage-1 table at level for va."""
+        return self.stage2.pte_address(self.stage1.pte_address(va, level, create=False) & ~0xFFF, 0, create=False)
+
+    def stage1_leaf(self, va):
+        return self.space.translate(self.stage1.pte_address(va, 0, create=False))
+
+    def final_leaf(self, va):
+        return self.stage2.pte_address(self.gpas[va], 0, create=False)
+
+    async def walk(self, name, va, write, interference=None):
+        """One uncached walk, checked against the model's reads, AtomicCompares and PTE values."""
+        await self.invalidate_and_sync(Command(Opcode.INVAL_ALL))
+        self.trace.clear()
+        memory = self.model.memory
+        access = Access(va, did=DID, write=write, priv=True)
+        interference = interference or {}
+        predicted = self.model.translate(access, interference=interference)
+        if predicted.fault:
+            self.check(False, f"{name}: the model faults with {predicted}")
+            return predicted
+        before = {address: memory.read64(address) for address in predicted.reads}
+        stored = []
+
+        def interfere(read):
+            if read.axi_id in WALK_IDS and read.address in interference and read.address not in stored:
+                stored.append(read.address)
+                self.model.write64(read.address, interference[read.address])
+
+        self.env.walker.after_read = interfere
+        if write:
+            response = await self.write(va + 0x40, bytes(range(16)), DID)
+        else:
+            response = await self.read(va + 0x40, DID)
+        self.env.walker.after_read = None
+        self.check(response.resp == 0, f"{name}: answered {response.resp}")
+        self.check(sorted(stored) == sorted(interference), f"{name}: stores after the walker's read made at {[hex(a) for a in stored]}")
+
+        slots = [slot for slot, events in self.trace.events.items() if events]
+        self.check(len(slots) == 1, f"{name}: walk traffic on walk slots {slots}")
+        seen = self.trace.events[slots[0]] if slots else []
+        expected = list(predicted.events)
+        self.check(seen == expected, f"{name}: walker port {format_events(seen)}, model {format_events(expected)}")
+        reads = [address for kind, address in seen if kind == "read"]
+        compares = [address for kind, address in seen if kind == "compare"]
+        failed = self.trace.restarts[slots[0]] if slots else []
+        since_restart = self.trace.reads_since_restart(slots[0]) if slots else 0
+        self.check(
+            since_restart <= WALK_READ_LIMIT and since_restart == predicted.reads_since_restart,
+            f"{name}: {since_restart} reads since the walk's start or restart, model {predicted.reads_since_restart}, limit {WALK_READ_LIMIT}",
+        )
+        self.check(len(compares) == len(predicted.atomics), f"{name}: {len(compares)} AtomicCompares, model {len(predicted.atomics)}")
+
+        final = {address: interference.get(address, value) for address, value in before.items()}
+        for address, _, new in predicted.updates:
+            final[address] = new
+        for address, value in final.items():
+            self.check(memory.read64(address) == value, f"{name}: PTE at {address:#x} is {memory.read64(address):#x}, model {value:#x}")
+        self.logger.info("%s: %d reads, %d AtomicCompares, %d failed", name, len(reads), len(compares), len(failed))
+        return predicted
+
+
+def format_events(events):
+    return " ".join(f"{'R' if kind == 'read' else 'C'}{address:#x}" for kind, address in events)
+
+
+
+@pyuvm.test()
+class NestedCleanWalks(CleanNestedTables):
+    """Uncached nested Sv48x4 reads and writes over clean tables: walker reads, AtomicCompares and PTEs against the model."""
+
+    async def body(self):
+        vas = [(index + 1) << 39 for index in range(3)]
+        await self.build(vas)
+        first = await self.walk("clean write", vas[0], True)
+        self.check(
+            len(first.reads) == WALK_READ_LIMIT and len(first.atomics) == 7,
+            f"model gives {len(first.reads)} reads and {len(first.atomics)} AtomicCompares for a clean write",
+        )
+        await self.walk("clean read", vas[1], False)
+        await self.walk("write after a read", vas[1], True)
+        await self.walk("clean write below an accessed root", vas[2], True)
+        await self.walk("write again", vas[0], True)
+
+
+@pyuvm.test()
+class NestedCompareRestarts(CleanNestedTables):
+    """Another agent stores to a PTE between the walker's read of it and its AtomicCompare: re-read, restart and outcome against the model."""
+
+    async def body(self):
+        vas = [(index + 1) << 39 for index in range(4)]
+        await self.build(vas)
+        memory = self.model.memory
+        other_gpa = (self.data_region + len(vas)) << GIB512_SHIFT
+        self.stage2.map(other_gpa, self.image.data_page(), KIB4, CLEAN | PTE_U)
+
+        leaf = self.table_leaf(vas[0], 2)
+        await self.walk("table page's leaf accessed by another agent", vas[0], True, {leaf: memory.read64(leaf) | PTE_A})
+
+        leaf = self.stage1_leaf(vas[1])
+        await self.walk("stage-1 leaf moved to another page", vas[1], True, {leaf: make_pte(other_gpa >> 12, PTE_V | CLEAN)})
+
+        leaf = self.final_leaf(vas[2])
+        await self.walk("final leaf accessed by another agent", vas[2], False, {leaf: memory.read64(leaf) | PTE_A})
+
+        # the leaf table page is already accessed, so its first AtomicCompare is the D of the stage-1 leaf's update
+        leaf = self.table_leaf(vas[3], 0)
+        self.model.write64(leaf, memory.read64(leaf) | PTE_A)
+        await self.walk("leaf table page's leaf rewritten by another agent", vas[3], True, {leaf: memory.read64(leaf) | SOFTWARE_BIT})
