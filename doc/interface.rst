@@ -1432,8 +1432,12 @@ PTEs: four stage-2 reads for each of the five GPAs (four stage-1 table
 addresses and the final GPA) and four stage-1 reads.
 
 A walk may start below the root when the walk cache holds the non-leaf
-entry it needs, so the number of reads per walk is not fixed. A walk
-reads only tables reachable from the context that its request read.
+entry it needs. In NESTED mode the walk cache's table-page array can
+also translate a stage-1 table page without reads. It holds table pages
+whose stage-2 leaf had A=1 when it was read, and notes whether that leaf
+had W=1 and D=1. The number of reads per walk is therefore not fixed.
+A walk reads only tables reachable from the context that its request
+read.
 Every walk of a request that entered the context stage before an
 invalidation ends before the SYNC that follows the invalidation
 completes, so software may reuse table memory once that SYNC has
@@ -1492,26 +1496,83 @@ Accessed and dirty bits
 
 Every leaf used by an access must have A=1, and for a write also D=1.
 This holds at both stages, and for the stage-2 leaves that translate
-stage-1 table addresses. With ADE=1 the walker sets a missing A (and D
-for a write) by an AtomicCompare once every check of the walk has
-passed. With ADE=0 a missing bit is a page fault of its stage. D is
-never set for a read.
+stage-1 table addresses. With ADE=0 a missing bit is a page fault of its
+stage. With ADE=1 the walker sets a missing bit by an AtomicCompare. D
+is set only for a write that the walk completes, and never for a read.
 
-In a nested walk the updates are made in walk order: the stage-2 leaves
-of stage-1 table pages, then the stage-1 leaf (whose update is a write
-at stage 2, so the stage-2 leaf of its table page needs W=1 and D=1),
-then the stage-2 leaf of the final GPA.
+In a nested walk with ADE=1, the stage-2 leaf of a stage-1 table page
+gets its A bit as soon as that leaf has passed its checks, before the
+stage-1 table entry is read, because that read is the access the A bit
+records. This AtomicCompare sets A only. The other updates wait until
+every check of the walk has passed and are then made in this order:
 
-A walk counts its table reads in passes, and each pass issues at most
-24 reads. The first pass begins when the walk starts. A new pass begins
-each time an update starts the stage-2 translation of a stage-1 table
-page (the page of a stage-1 table whose stage-2 leaf lacks A, or the
-page of the stage-1 leaf before the leaf's own update), and each time an
-AtomicCompare is answered. An AtomicCompare is not a read. After a
-failed AtomicCompare the walk restarts from the PTE that changed, and
-the re-read of that PTE and every read below it count in the pass that
-the answer began. The block does not bound the number of restarts,
-because software can change the PTE again before each compare.
+1. The stage-2 leaf of the stage-1 leaf's table page, in NESTED mode
+   when the stage-1 leaf needs an update and this stage-2 leaf has D=0.
+   The update of the stage-1 leaf is a write at stage 2, so the
+   AtomicCompare sets D (and A, if it is still clear).
+2. The stage-1 leaf, A and for a write D.
+3. The stage-2 leaf of the final GPA, A and for a write D.
+
+The walker keeps the address and value of the stage-2 leaf of the last
+stage-1 table page that it translated by reading, and update 1 uses
+them. When the table page of the stage-1 leaf was translated by the
+table-page array instead, the array entry tells whether its stage-2 leaf
+had W=1 and D=1, in which case update 1 is not needed. Otherwise, if the
+stage-1 leaf needs an update, the walker translates that table page at
+stage 2 again, with the walk cache's non-leaf entries but not the
+table-page array, and keeps the leaf it reads. The table-page array
+saved the reads of one table-page translation, and this translation
+takes their place, so the walk stays within its bound. Update 1 sets D
+only on a leaf read in the same walk that maps the stage-1 leaf's own
+table page, and only when update 2 is to write that page, so D stays
+exact.
+
+The stage-2 leaf of the stage-1 leaf's table page must allow a write
+(W=1 and U=1) when the stage-1 leaf needs an update. This check follows
+the checks of the stage-1 leaf and comes before the final GPA is
+translated. It uses the kept leaf, or the leaf of the repeated
+translation, and a failure is a GUEST_PAGE_FAULT with S1_TABLE=1 and the
+table page in the record.
+
+A walk that faults after setting A on the stage-2 leaf of a table page
+leaves that A set, and makes none of updates 1 to 3. A walk makes one
+AtomicCompare for each stage-2 leaf of a table page that it reads with
+A=0, at most four, and then at most three for updates 1 to 3. An
+AtomicCompare is not a read.
+
+A walk issues at most 24 reads from its start to its end. A failed
+AtomicCompare writes nothing, and the walk restarts from the PTE that
+changed. The count of 24 then starts again at that re-read, because
+software has changed the table. The walk re-reads the PTE and continues
+from it as from a first read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Failed update
+     - Restart
+   * - A of a table page's stage-2 leaf, or update 1
+     - That stage-2 leaf is read again, then the stage-1 entry it
+       translates, and the walk goes on from there.
+   * - Update 2
+     - The stage-1 leaf is read again, then the final GPA is translated.
+   * - Update 3
+     - The stage-2 leaf of the final GPA is read again.
+
+Updates that succeeded before the failure stay. Note that when update 2
+fails and the re-read stage-1 leaf no longer needs an update, the D set
+by update 1 stays although the walk writes nothing to that table page.
+The block does not bound the number of restarts, because software can
+change the PTE again before each compare.
+
+A nested Sv48x4 write walk whose walk-cache lookups all miss and whose
+PTEs all have A=0 and D=0 reads 24 PTEs and makes seven AtomicCompares.
+For each of the four stage-1 tables it reads four stage-2 PTEs, sets A
+on the last of them and reads the stage-1 entry. It then reads four
+stage-2 PTEs for the final GPA, and sets D on the stage-2 leaf of the
+level-0 table page, A and D on the stage-1 leaf and A and D on the
+stage-2 leaf of the final GPA.
 
 Fault precedence
 ~~~~~~~~~~~~~~~~

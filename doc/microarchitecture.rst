@@ -339,7 +339,13 @@ A walk first looks up the deepest stage-1 non-leaf entry in the walk
 cache. Every guest physical address that needs stage 2 is looked up in
 the table-page array and then for the deepest stage-2 non-leaf entry.
 Accessed and dirty bits are set by AtomicCompare through the memory
-interface, and a failed compare re-reads the PTE. At the end of a walk
+interface. The A bit of a table page's stage-2 leaf is set as soon as
+that leaf has passed its checks, and the leaf's address and value then
+stay in the slot's update registers until the next table page replaces
+them. The D bit that the stage-1 leaf's update needs on its table page
+is set from these registers, so the page is translated again only when
+the table-page array translated it. A failed compare puts the slot back
+in a read state at the changed PTE. At the end of a walk
 the walker answers every attached request, each checked for permission
 on its own, queues the main-TLB fill and fills the walk cache. A walk
 whose requests are stale fills nothing. Before a fault response leaves,
