@@ -1507,9 +1507,9 @@ records. This AtomicCompare sets A only. The other updates wait until
 every check of the walk has passed and are then made in this order:
 
 1. The stage-2 leaf of the stage-1 leaf's table page, in NESTED mode
-   when the stage-1 leaf needs an update and this stage-2 leaf has D=0.
-   The update of the stage-1 leaf is a write at stage 2, so the
-   AtomicCompare sets D (and A, if it is still clear).
+   when the stage-1 leaf needs an update and this stage-2 leaf lacks D
+   (or A). The update of the stage-1 leaf is a write at stage 2, so the
+   AtomicCompare sets D, and A if it is still clear.
 2. The stage-1 leaf, A and for a write D.
 3. The stage-2 leaf of the final GPA, A and for a write D.
 
@@ -1519,10 +1519,13 @@ them. When the table page of the stage-1 leaf was translated by the
 table-page array instead, the array entry tells whether its stage-2 leaf
 had W=1 and D=1, in which case update 1 is not needed. Otherwise, if the
 stage-1 leaf needs an update, the walker translates that table page at
-stage 2 again, with the walk cache's non-leaf entries but not the
-table-page array, and keeps the leaf it reads. The table-page array
-saved the reads of one table-page translation, and this translation
-takes their place, so the walk stays within its bound. Update 1 sets D
+stage 2 again and keeps the leaf it reads. This translation looks up the
+table-page array first, and when the array now shows W=1 and D=1 it
+ends there without reads and update 1 is not made. Else it reads the
+leaf, starting below the deepest stage-2 non-leaf entry that the walk
+cache holds. The table-page array saved the reads of one table-page
+translation, and this translation takes their place, so the walk stays
+within its bound. Update 1 sets D
 only on a leaf read in the same walk that maps the stage-1 leaf's own
 table page, and only when update 2 is to write that page, so D stays
 exact.
