@@ -32,15 +32,15 @@ package lgn_ptw_pkg;
   typedef enum logic [1:0] {
     S2_TABLE    = 2'd0,
     S2_FINAL    = 2'd1,
-    S2_AD_TABLE = 2'd2,
-    S2_A_TABLE  = 2'd3
+    S2_AD_TABLE = 2'd2
   } s2_purpose_e;
 
   // what an accessed/dirty update writes
   typedef enum logic [1:0] {
-    UPD_S1_LEAF   = 2'd0,
-    UPD_S2_INLINE = 2'd1,
-    UPD_S2_FINAL  = 2'd2
+    UPD_S1_LEAF  = 2'd0,
+    UPD_TABLE_A  = 2'd1,
+    UPD_S2_FINAL = 2'd2,
+    UPD_TABLE_D  = 2'd3
   } update_kind_e;
 
   // one request waiting on a walk
@@ -80,8 +80,9 @@ package lgn_ptw_pkg;
     logic [LEVEL_W-1:0] s1_level;
     logic [GPPN_W-1:0] s1_table;
     logic s1_global;
-    logic [3:0] table_update;
-    logic [3:0][GPPN_W-1:0] table_gppn;
+    logic table_kept;
+    logic table_dirty;
+    logic table_update;
     logic [LEVEL_W-1:0] table_level;
     pte_t s1_pte;
     logic [PA_W-1:0] s1_pte_addr;
@@ -227,7 +228,7 @@ package lgn_ptw_pkg;
                                      input logic write, input logic exec);
     logic allowed;
     case (purpose)
-      S2_TABLE, S2_A_TABLE: allowed = perm.r;
+      S2_TABLE: allowed = perm.r;
       S2_AD_TABLE: allowed = perm.w;
       default: allowed = write ? perm.w : ((exec && !write) ? perm.x : perm.r);
     endcase
@@ -310,39 +311,15 @@ package lgn_ptw_pkg;
     walk_slot_t next;
     next = slot;
     if (slot.table_update != '0) begin
-      for (int l = 0; l < 4; l++) begin
-        if (slot.table_update[l]) begin
-          next.table_level = LEVEL_W'(l);
-        end
-      end
-      next = start_s2(next, VPN_W'(slot.table_gppn[next.table_level]), S2_A_TABLE);
+      next = begin_update(slot, UPD_TABLE_D, slot.update_addr, slot.update_compare, 1'b1);
     end else if (slot.s1_update) begin
-      if (slot.key.mode == MODE_NESTED) begin
-        next = start_s2(slot, VPN_W'(slot.s1_table), S2_AD_TABLE);
-      end else begin
-        next =
-            begin_update(slot, UPD_S1_LEAF, slot.s1_pte_addr, slot.s1_pte, slot.key.access.write);
-      end
+      next = begin_update(slot, UPD_S1_LEAF, slot.s1_pte_addr, slot.s1_pte, slot.key.access.write);
     end else if (slot.s2_update) begin
       next = begin_update(slot, UPD_S2_FINAL, slot.s2_pte_addr, slot.s2_pte, slot.key.access.write);
     end else begin
       next.state = WS_RESPOND;
     end
     return next;
-  endfunction
-
-  // the stage-1 leaf update goes through the page that stage 2 just allowed for writing
-  function automatic walk_slot_t s1_update_through(input walk_slot_t slot,
-                                                   input logic [PPN_W-1:0] table_spa);
-    return begin_update(
-        slot,
-        UPD_S1_LEAF,
-        {
-          table_spa, slot.s1_pte_addr[PAGE_W-1:0]
-        },
-        slot.s1_pte,
-        slot.key.access.write
-    );
   endfunction
 
   // walk-cache answer for a slot waiting on its lookup
@@ -363,15 +340,15 @@ package lgn_ptw_pkg;
         next.s1_global = 1'b0;
       end
       next = s1_table_ready(next);
-    end else if (page_hit && slot.s2_purpose == S2_A_TABLE) begin
-      next.table_update[slot.table_level] = 1'b0;
-      next = next_update(next);
     end else if (page_hit && slot.s2_purpose == S2_TABLE) begin
       next.s2_spa = page_ppn;
+      next.table_kept = 1'b0;
+      next.table_dirty = page_write;
       next = s1_read_at(next, page_ppn);
     end else if (page_hit && page_write && slot.s2_purpose == S2_AD_TABLE) begin
-      next.s2_spa = page_ppn;
-      next = s1_update_through(next, page_ppn);
+      next.table_dirty = 1'b1;
+      next.table_update = 1'b0;
+      next = start_s2(next, VPN_W'(slot.final_gppn), S2_FINAL);
     end else if (hit) begin
       next.s2_level = level - 1'b1;
       next = s2_read_at(next, ppn[PPN_W-1:0]);
@@ -404,7 +381,12 @@ package lgn_ptw_pkg;
           next.s2_level = slot.s2_leaf_level;
           next.s2_update = 1'b0;
         end
-        default: next.state = WS_S2_READ;
+        default: begin
+          next.state = WS_S2_READ;
+          next.s2_purpose = S2_TABLE;
+          next.s2_gppn = slot.s1_table;
+          next.s2_level = slot.table_level;
+        end
       endcase
     end else begin
       case (slot.update_kind)
@@ -418,13 +400,14 @@ package lgn_ptw_pkg;
           next.s2_update = 1'b0;
           next.state = WS_RESPOND;
         end
+        UPD_TABLE_A: begin
+          next.update_compare = set_accessed(slot.update_compare, 1'b0);
+          next = s1_read_at(next, slot.s2_spa);
+        end
         default: begin
-          if (slot.s2_purpose == S2_A_TABLE) begin
-            next.table_update[slot.table_level] = 1'b0;
-            next = next_update(next);
-          end else begin
-            next = s1_update_through(next, slot.s2_spa);
-          end
+          next.table_dirty = 1'b1;
+          next.table_update = 1'b0;
+          next = next_update(next);
         end
       endcase
     end

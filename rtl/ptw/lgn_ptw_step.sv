@@ -30,6 +30,7 @@ module lgn_ptw_step
   logic update_enable;
   logic page_fault;
   logic s1_global;
+  logic table_write;
   logic [PPN_W-1:0] spa;
   logic [PTE_PPN_W-1:0] output_page;
   perm_t perm;
@@ -60,6 +61,7 @@ module lgn_ptw_step
       (leaf && (!allowed || (missing && !update_enable)));
 
   assign s1_global = slot_i.s1_global || pte_i.g;
+  assign table_write = slot_i.key.mode == MODE_NESTED && missing && !slot_i.table_dirty;
   assign spa = (ppn[PPN_W-1:0] & ~mask[PPN_W-1:0]) | (slot_i.s2_gppn[PPN_W-1:0] & mask[PPN_W-1:0]);
   assign output_page = (ppn & ~mask) | (slot_i.key.vpn[PTE_PPN_W-1:0] & mask);
 
@@ -105,32 +107,28 @@ module lgn_ptw_step
       fill_ppn_o = GPPN_W'(spa);
       case (slot_i.s2_purpose)
         S2_TABLE: begin
-          // a missing A is set once every check of the walk has passed
-          if (missing) begin
-            slot_o.table_update[slot_i.s1_level] = 1'b1;
-            slot_o.table_gppn[slot_i.s1_level]   = slot_i.s2_gppn;
-          end else begin
+          // the leaf stays in the update registers for the D that the stage-1 leaf may need
+          slot_o = begin_update(slot_o, UPD_TABLE_A, slot_i.pte_addr, pte_i, 1'b0);
+          slot_o.table_level = level;
+          slot_o.table_kept = 1'b1;
+          slot_o.table_dirty = pte_i.w && pte_i.d;
+          if (!missing) begin
             fill_o = 1'b1;
             fill_write_o = pte_i.w && pte_i.d;
-          end
-          slot_o = s1_read_at(slot_o, spa);
-        end
-        S2_A_TABLE: begin
-          if (missing) begin
-            slot_o = begin_update(slot_o, UPD_S2_INLINE, slot_i.pte_addr, pte_i, 1'b0);
-          end else begin
-            slot_o.table_update[slot_i.table_level] = 1'b0;
-            slot_o = next_update(slot_o);
+            slot_o = s1_read_at(slot_o, spa);
           end
         end
         S2_AD_TABLE: begin
-          if (missing) begin
-            slot_o = begin_update(slot_o, UPD_S2_INLINE, slot_i.pte_addr, pte_i, 1'b1);
-          end else begin
+          slot_o = begin_update(slot_o, UPD_TABLE_D, slot_i.pte_addr, pte_i, 1'b1);
+          slot_o.table_level = level;
+          slot_o.table_kept = 1'b1;
+          slot_o.table_dirty = !missing;
+          slot_o.table_update = missing;
+          if (!missing) begin
             fill_o = 1'b1;
             fill_write_o = 1'b1;
-            slot_o = s1_update_through(slot_o, spa);
           end
+          slot_o = start_s2(slot_o, VPN_W'(slot_i.final_gppn), S2_FINAL);
         end
         default: begin
           slot_o.s2_pte = pte_i;
@@ -145,9 +143,17 @@ module lgn_ptw_step
       slot_o.s1_pte = pte_i;
       slot_o.s1_pte_addr = slot_i.pte_addr;
       slot_o.s1_update = missing;
+      slot_o.table_update = table_write;
       if (slot_i.key.mode == MODE_NESTED) begin
         slot_o.final_gppn = output_page[GPPN_W-1:0];
-        slot_o = start_s2(slot_o, VPN_W'(output_page), S2_FINAL);
+        // the stage-1 leaf update is a write to its table page at stage 2
+        if (table_write && slot_i.table_kept && !slot_i.update_compare.w) begin
+          slot_o = fault_slot(slot_o, CAUSE_GUEST_PAGE_FAULT, 1'b1, VPN_W'(slot_i.s1_table));
+        end else if (table_write && !slot_i.table_kept) begin
+          slot_o = start_s2(slot_o, VPN_W'(slot_i.s1_table), S2_AD_TABLE);
+        end else begin
+          slot_o = start_s2(slot_o, VPN_W'(output_page), S2_FINAL);
+        end
       end else begin
         slot_o.s2_update = 1'b0;
         slot_o.result_ppn = output_page[PPN_W-1:0];
