@@ -425,6 +425,7 @@ module lgn_ptw_tb #(
   } read_t;
 
   read_t reads[$];
+  longint unsigned read_log[$];
   int read_ready_percent = 100;
   int latency_min = 2;
   int latency_max = 12;
@@ -441,6 +442,7 @@ module lgn_ptw_tb #(
       outstanding = 0;
     end else if (rd.req_valid && rd.req_ready) begin
       read_requests++;
+      read_log.push_back(rd.req_addr);
       if (rd.req_beats != 0) fail("table read longer than one doubleword");
       if (tag_busy[rd.req_tag]) fail($sformatf("second read outstanding on slot %0d", rd.req_tag));
       tag_busy[rd.req_tag] = 1;
@@ -483,6 +485,7 @@ module lgn_ptw_tb #(
   } atomic_t;
 
   atomic_t atomic_queue[$];
+  atomic_t atomic_log[$];
   bit interfere[longint unsigned];
   bit atomic_error[longint unsigned];
 
@@ -503,6 +506,7 @@ module lgn_ptw_tb #(
       atomic_queue.push_back('{due: cycle + $urandom_range(latency_max, latency_min),
                              tag: wr.req_tag, addr: wr.req_addr, compare: wr.req_data[0],
                              swap: wr.req_data[1]});
+      atomic_log.push_back(atomic_queue[$]);
     end
   end
 
@@ -581,6 +585,8 @@ module lgn_ptw_tb #(
     walk_starts = 0;
     read_requests = 0;
     atomics = 0;
+    read_log.delete();
+    atomic_log.delete();
   endtask
 
   task automatic reset_dut();

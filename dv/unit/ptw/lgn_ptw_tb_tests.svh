@@ -395,17 +395,22 @@ task automatic test_access_dirty();
     end
   end
 
-  // nested: a walk that faults leaves the table pages untouched
+  // nested: a walk that faults keeps the A it set on its table page, and sets no D
   vpn = 64'h28 << 18;
   map_page(nested, vpn, 0, 0, LEAF_RW & ~PTE_V);
   begin
     longint unsigned table_gpa;
     table_gpa = (memory.peek(s1_entry_addr(nested, vpn, 1)) >> 10) & PPN_FIELD;
-    s2_map(nested, table_gpa, guest_to_system[{nested.vmid, table_gpa[43:0]}], 0, LEAF_RW & ~PTE_A);
+    s2_map(nested, table_gpa, guest_to_system[{nested.vmid, table_gpa[43:0]}], 0,
+           LEAF_RW & ~PTE_A & ~PTE_D);
+    clear_counts();
+    one_walk(nested, vpn, 1);
+    value = memory.peek(s2_entry_addr(nested, table_gpa, 0));
+    if (atomics != 1 || !value[6] || value[7]) begin
+      fail($sformatf(
+           "faulted walk: %0d atomics, table page A %0b D %0b", atomics, value[6], value[7]));
+    end
   end
-  clear_counts();
-  one_walk(nested, vpn);
-  if (atomics != 0) fail("a walk that faulted updated a table page");
 
   // nested: the table page of the stage-1 leaf is read-only at stage 2
   vpn = 64'h27 << 18;
@@ -418,6 +423,166 @@ task automatic test_access_dirty();
   clear_counts();
   one_walk(nested, vpn);
   if (atomics != 0) fail("update through a read-only table page");
+  check_fills();
+endtask
+
+function automatic atomic_t expect_atomic(longint unsigned addr, longint unsigned compare,
+                                          longint unsigned set);
+  return '{due: 0, tag: '0, addr: addr, compare: compare, swap: compare | set};
+endfunction
+
+task automatic check_walk_order(string name, longint unsigned want_reads[$],
+                                atomic_t want_atomics[$]);
+  if (read_log.size() < want_reads.size()) begin
+    fail($sformatf("%s: %0d reads, expected %0d", name, read_log.size(), want_reads.size()));
+  end else begin
+    foreach (want_reads[i]) begin
+      if (read_log[i] != want_reads[i]) begin
+        fail($sformatf("%s: read %0d at %h, expected %h", name, i, read_log[i], want_reads[i]));
+      end
+    end
+  end
+  if (atomic_log.size() != want_atomics.size()) begin
+    fail($sformatf(
+         "%s: %0d AtomicCompares, expected %0d", name, atomic_log.size(), want_atomics.size()));
+  end else begin
+    foreach (want_atomics[i]) begin
+      if (atomic_log[i].addr != want_atomics[i].addr ||
+          atomic_log[i].compare != want_atomics[i].compare ||
+          atomic_log[i].swap != want_atomics[i].swap) begin
+        fail($sformatf(
+             "%s: AtomicCompare %0d at %h %h to %h, expected at %h %h to %h",
+             name,
+             i,
+             atomic_log[i].addr,
+             atomic_log[i].compare,
+             atomic_log[i].swap,
+             want_atomics[i].addr,
+             want_atomics[i].compare,
+             want_atomics[i].swap
+             ));
+      end
+    end
+  end
+endtask
+
+// nested Sv48x4 write walk with every table page's stage-2 leaf and both final leaves lacking A
+// and D, in a fresh VMID whose table pages sit under separate stage-2 root entries
+task automatic full_walk_setup(output ctx_t nested, output longint unsigned vpn,
+                               output longint unsigned table_gpa[4],
+                               output longint unsigned final_gpa, input bit table_accessed);
+  guest_stride = 64'h1 << 27;
+  guest_data_base = 64'h5 << 27;
+  nested = new_ctx(MODE_NESTED, 1, 1, 1);
+  vpn = 64'h3_2345;
+  map_page(nested, vpn, 0, 0, LEAF_RW & ~PTE_A & ~PTE_D, LEAF_RW & ~PTE_A & ~PTE_D);
+  table_gpa[3] = nested.s1_root;
+  for (int l = 2; l >= 0; l--) begin
+    table_gpa[l] = (memory.peek(s1_entry_addr(nested, vpn, l + 1)) >> 10) & PPN_FIELD;
+  end
+  for (int l = 0; l < 4; l++) begin
+    longint unsigned addr;
+    addr = s2_entry_addr(nested, table_gpa[l], 0);
+    memory.poke(addr, memory.peek(addr) & ~PTE_A & ~PTE_D);
+  end
+  if (table_accessed) begin
+    longint unsigned addr;
+    addr = s2_entry_addr(nested, table_gpa[0], 0);
+    memory.poke(addr, memory.peek(addr) | PTE_A);
+  end
+  final_gpa = (memory.peek(s1_entry_addr(nested, vpn, 0)) >> 10) & PPN_FIELD;
+  guest_stride = 1;
+  guest_data_base = GUEST_DATA_BASE;
+endtask
+
+// 24 reads and seven AtomicCompares in walk order, then a failed compare of the table page's D
+task automatic test_full_walk();
+  ctx_t nested;
+  longint unsigned vpn;
+  longint unsigned table_gpa[4];
+  longint unsigned final_gpa;
+  longint unsigned want_reads[$];
+  atomic_t want_atomics[$];
+  longint unsigned table_leaf;
+  longint unsigned s1_leaf;
+  longint unsigned s2_leaf;
+  longint unsigned table_value;
+  longint unsigned s1_value;
+  longint unsigned s2_value;
+
+  full_walk_setup(nested, vpn, table_gpa, final_gpa, 0);
+  table_leaf = s2_entry_addr(nested, table_gpa[0], 0);
+  s1_leaf = s1_entry_addr(nested, vpn, 0);
+  s2_leaf = s2_entry_addr(nested, final_gpa, 0);
+  s1_value = memory.peek(s1_leaf);
+  s2_value = memory.peek(s2_leaf);
+  for (int l = 3; l >= 0; l--) begin
+    longint unsigned addr;
+    for (int s = 3; s >= 0; s--) want_reads.push_back(s2_entry_addr(nested, table_gpa[l], s));
+    want_reads.push_back(s1_entry_addr(nested, vpn, l));
+    addr = s2_entry_addr(nested, table_gpa[l], 0);
+    want_atomics.push_back(expect_atomic(addr, memory.peek(addr), PTE_A));
+  end
+  for (int s = 3; s >= 0; s--) want_reads.push_back(s2_entry_addr(nested, final_gpa, s));
+  table_value = memory.peek(table_leaf) | PTE_A;
+  want_atomics.push_back(expect_atomic(table_leaf, table_value, PTE_D));
+  want_atomics.push_back(expect_atomic(s1_leaf, s1_value, PTE_A | PTE_D));
+  want_atomics.push_back(expect_atomic(s2_leaf, s2_value, PTE_A | PTE_D));
+  clear_counts();
+  one_walk(nested, vpn, 1);
+  expect_reads("nested Sv48x4 write walk without A and D", 24);
+  check_walk_order("nested Sv48x4 write walk without A and D", want_reads, want_atomics);
+  for (int l = 1; l < 4; l++) begin
+    if ((memory.peek(s2_entry_addr(nested, table_gpa[l], 0)) & (PTE_A | PTE_D)) != PTE_A)
+      fail($sformatf("stage-2 leaf of the level-%0d table page not accessed alone", l));
+  end
+  if ((memory.peek(
+          table_leaf
+      ) & (PTE_A | PTE_D)) != (PTE_A | PTE_D) || (memory.peek(
+          s1_leaf
+      ) & (PTE_A | PTE_D)) != (PTE_A | PTE_D) || (memory.peek(
+          s2_leaf
+      ) & (PTE_A | PTE_D)) != (PTE_A | PTE_D)) begin
+    fail("full walk left a leaf without A or D");
+  end
+
+  // the compare of update 1 fails, and the walk rereads the table page's stage-2 leaf
+  want_reads.delete();
+  want_atomics.delete();
+  full_walk_setup(nested, vpn, table_gpa, final_gpa, 1);
+  table_leaf = s2_entry_addr(nested, table_gpa[0], 0);
+  s1_leaf = s1_entry_addr(nested, vpn, 0);
+  s2_leaf = s2_entry_addr(nested, final_gpa, 0);
+  s1_value = memory.peek(s1_leaf);
+  s2_value = memory.peek(s2_leaf);
+  table_value = memory.peek(table_leaf);
+  for (int l = 3; l >= 1; l--) begin
+    longint unsigned addr;
+    addr = s2_entry_addr(nested, table_gpa[l], 0);
+    want_atomics.push_back(expect_atomic(addr, memory.peek(addr), PTE_A));
+  end
+  want_atomics.push_back(expect_atomic(table_leaf, table_value, PTE_D));
+  want_atomics.push_back(expect_atomic(table_leaf, table_value ^ 64'h100, PTE_D));
+  want_atomics.push_back(expect_atomic(s1_leaf, s1_value, PTE_A | PTE_D));
+  want_atomics.push_back(expect_atomic(s2_leaf, s2_value, PTE_A | PTE_D));
+  for (int l = 3; l >= 0; l--) begin
+    for (int s = 3; s >= 0; s--) want_reads.push_back(s2_entry_addr(nested, table_gpa[l], s));
+    want_reads.push_back(s1_entry_addr(nested, vpn, l));
+  end
+  for (int s = 3; s >= 0; s--) want_reads.push_back(s2_entry_addr(nested, final_gpa, s));
+  want_reads.push_back(table_leaf);
+  want_reads.push_back(s1_leaf);
+  interfere[table_leaf] = 1;
+  clear_counts();
+  one_walk(nested, vpn, 1);
+  check_walk_order("restart at the table page's D", want_reads, want_atomics);
+  if (read_log.size() < 27 || read_log.size() > 24 + 6 || read_log[$] != s2_leaf) begin
+    fail($sformatf(
+         "restart at the table page's D: %0d reads, the last at %h", read_log.size(), read_log[$]));
+  end
+  if ((memory.peek(table_leaf) & (PTE_A | PTE_D)) != (PTE_A | PTE_D)) begin
+    fail("restart at the table page's D: table page not dirty");
+  end
   check_fills();
 endtask
 
@@ -695,6 +860,7 @@ task automatic test_walk_cache_table_page();
          ));
 
   // the table page of a second leaf table is read-only at stage 2: the walker reads its leaf
+  // again before the final guest page, and faults there
   vpn = vpn + 64'h200;
   map_page(nested, vpn, 0, 0, LEAF_RW & ~PTE_D);
   table_gpa = (memory.peek(s1_entry_addr(nested, vpn, 1)) >> 10) & PPN_FIELD;
@@ -703,10 +869,10 @@ task automatic test_walk_cache_table_page();
   one_walk(nested, vpn);
   clear_counts();
   one_walk(nested, vpn, 1);
-  expect_reads("dirty update through a cached read-only table page", 3);
+  expect_reads("dirty update through a cached read-only table page", 2);
   if (atomics != 0) fail("dirty update through a read-only table page");
-  if (page_write_checks < 4)
-    fail($sformatf("%0d table-page answers checked, expected at least 4", page_write_checks));
+  if (page_write_checks < 3)
+    fail($sformatf("%0d table-page answers checked, expected at least 3", page_write_checks));
   page_write_expect.delete();
   check_fills();
 endtask
@@ -826,6 +992,7 @@ task automatic run_tests();
   test_wide_gpa();
   $display("faults done at %0d", cycle);
   test_access_dirty();
+  test_full_walk();
   $display("accessed/dirty done at %0d", cycle);
   test_concurrent();
   test_merge();
