@@ -85,7 +85,16 @@ module lgn_ptw_ind_tb;
     logic [63:0] compare;
     logic [63:0] swap;
     int unsigned due;
+    int unsigned event_index;
   } write_job_t;
+
+  // reads and AtomicCompares in issue order
+  typedef struct {
+    bit compare;
+    bit failed;
+    logic [PA_W-1:0] addr;
+    logic [MEM_TAG_W-1:0] tag;
+  } mem_event_t;
 
   typedef struct {
     tlb_fill_t   fill;
@@ -114,6 +123,7 @@ module lgn_ptw_ind_tb;
   read_job_t read_jobs[$];
   write_job_t write_jobs[$];
   fill_seen_t fills[$];
+  mem_event_t mem_events[$];
   walk_req_t walk_queue[$];
   inval_t inval_queue[$];
   bit tag_busy[WALK_SLOTS];
@@ -205,12 +215,31 @@ module lgn_ptw_ind_tb;
     end
   endfunction
 
+  function automatic logic [PA_W-1:0] s2_leaf_addr(int ci, logic [63:0] gpa);
+    ctx_t c = ctxs[ci];
+    int top = (c.s2_fmt == S2_SV48X4) ? 3 : 2;
+    logic [43:0] table_ppn = 44'(c.s2_root);
+    for (int lvl = top; lvl >= 0; lvl--) begin
+      logic [PA_W-1:0] addr = PA_W'({table_ppn, 12'h0} + s2_index(c, gpa, lvl) * 8);
+      logic [63:0] pte = mem_read(addr);
+      if (pte[1] || pte[3] || lvl == 0) return addr;
+      table_ppn = pte_ppn(pte);
+    end
+    return 0;
+  endfunction
+
   // stage-1 table pages of a nested context live in GPA space, each mapped by a 4 KiB stage-2 leaf
   function automatic logic [43:0] s1_table_page(int ci);
     logic [PPN_W-1:0] pa = alloc_page();
     if (ctxs[ci].mode != MODE_NESTED) return 44'(pa);
     next_gpa_page++;
-    s2_map(ci, {next_gpa_page, 12'h0}, 0, 44'(pa), LEAF_RW);
+    // some table pages are not yet accessed or dirty at stage 2, and some are read-only
+    case (next_gpa_page % 8)
+      1, 5: s2_map(ci, {next_gpa_page, 12'h0}, 0, 44'(pa), LEAF_RW & ~(PTE_A | PTE_D));
+      2: s2_map(ci, {next_gpa_page, 12'h0}, 0, 44'(pa), LEAF_RW & ~PTE_D);
+      3: s2_map(ci, {next_gpa_page, 12'h0}, 0, 44'(pa), LEAF_RW & ~(PTE_W | PTE_D));
+      default: s2_map(ci, {next_gpa_page, 12'h0}, 0, 44'(pa), LEAF_RW);
+    endcase
     nested_table_pa[next_gpa_page] = pa;
     return 44'(next_gpa_page);
   endfunction
@@ -263,13 +292,15 @@ module lgn_ptw_ind_tb;
   // returns 0 on success; cause and gpa of the failure otherwise
   function automatic bit s2_walk(ctx_t c, logic [63:0] gpa, bit write, bit exec, bit allow_update,
                                  output fault_cause_e cause, output logic [63:0] pa,
-                                 output int size_level, output logic [63:0] leaf);
+                                 output int size_level, output logic [63:0] leaf,
+                                 output logic [PA_W-1:0] leaf_addr);
     int top = (c.s2_fmt == S2_SV48X4) ? 3 : 2;
     logic [43:0] table_ppn = 44'(c.s2_root);
     cause = CAUSE_GUEST_PAGE_FAULT;
     pa = 0;
     size_level = 0;
     leaf = 0;
+    leaf_addr = 0;
     if ((c.s2_fmt == S2_SV39X4) ? (gpa[63:41] != 0) : (gpa[63:50] != 0)) return 1;
     for (int lvl = top; lvl >= 0; lvl--) begin
       logic [PA_W-1:0] addr = PA_W'({table_ppn, 12'h0} + s2_index(c, gpa, lvl) * 8);
@@ -302,6 +333,7 @@ module lgn_ptw_ind_tb;
       if (write && !model_quiet) write_leaf[addr[PA_W-1:3]] = 1;
       size_level = lvl;
       leaf = pte;
+      leaf_addr = addr;
       pa = {8'h0, pte_ppn(pte), 12'h0} + (gpa & ((64'd1 << level_shift(lvl)) - 1));
       return 0;
     end
@@ -328,6 +360,10 @@ module lgn_ptw_ind_tb;
     logic [63:0] pa;
     int s2_level;
     logic [63:0] s2_leaf;
+    logic [PA_W-1:0] s2_leaf_addr;
+    logic [63:0] kept_leaf = 0;
+    logic [PA_W-1:0] kept_addr = 0;
+    logic [63:0] kept_gpa = 0;
     int size_level;
     o.status = XS_FAULT;
     o.cause = CAUSE_NONE;
@@ -336,7 +372,9 @@ module lgn_ptw_ind_tb;
     o.entry = '0;
 
     if (c.mode == MODE_S2) begin
-      if (s2_walk(c, va, write, exec, allow_update, cause, pa, s2_level, s2_leaf)) begin
+      if (s2_walk(
+              c, va, write, exec, allow_update, cause, pa, s2_level, s2_leaf, s2_leaf_addr
+          )) begin
         o.cause = cause;
         if (cause == CAUSE_GUEST_PAGE_FAULT) o.gppn = GPPN_W'(va >> 12);
         return o;
@@ -363,7 +401,9 @@ module lgn_ptw_ind_tb;
         logic [63:0] pte_pa = pte_gpa;
         logic [63:0] pte;
         if (c.mode == MODE_NESTED) begin
-          if (s2_walk(c, pte_gpa, 0, 0, allow_update, cause, pte_pa, s2_level, s2_leaf)) begin
+          if (s2_walk(
+                  c, pte_gpa, 0, 0, allow_update, cause, pte_pa, s2_level, s2_leaf, s2_leaf_addr
+              )) begin
             o.cause = cause;
             if (cause == CAUSE_GUEST_PAGE_FAULT) begin
               o.s1_table = 1;
@@ -371,6 +411,9 @@ module lgn_ptw_ind_tb;
             end
             return o;
           end
+          kept_leaf = s2_leaf;
+          kept_addr = s2_leaf_addr;
+          kept_gpa  = pte_gpa;
         end
         if (!model_quiet) legal_read[pte_pa[PA_W-1:3]] = 1;
         if (read_error.exists(pte_pa[PA_W-1:3])) begin
@@ -394,6 +437,25 @@ module lgn_ptw_ind_tb;
         if (access.priv && pte[4] && (!c.sum || exec)) return o;
         if (!pte[6] || (write && !pte[7])) begin
           if (!allow_update) return o;
+          // the leaf's update writes its table page, which needs W at stage 2 and gets D
+          if (c.mode == MODE_NESTED) begin
+            if (!kept_leaf[2]) begin
+              o.cause = CAUSE_GUEST_PAGE_FAULT;
+              o.s1_table = 1;
+              o.gppn = GPPN_W'(kept_gpa >> 12);
+              return o;
+            end
+            if (!kept_leaf[6] || !kept_leaf[7]) begin
+              if (!model_quiet) begin
+                legal_update[kept_addr[PA_W-1:3]] = 1;
+                write_leaf[kept_addr[PA_W-1:3]]   = 1;
+              end
+              if (atomic_error.exists(kept_addr[PA_W-1:3])) begin
+                o.cause = CAUSE_ACCESS_FAULT;
+                return o;
+              end
+            end
+          end
           if (!model_quiet) legal_update[pte_pa[PA_W-1:3]] = 1;
           if (atomic_error.exists(pte_pa[PA_W-1:3])) begin
             o.cause = CAUSE_ACCESS_FAULT;
@@ -421,7 +483,9 @@ module lgn_ptw_ind_tb;
     size_level = s1_level;
     pa = final_gpa;
     if (c.mode == MODE_NESTED) begin
-      if (s2_walk(c, final_gpa, write, exec, allow_update, cause, pa, s2_level, s2_leaf)) begin
+      if (s2_walk(
+              c, final_gpa, write, exec, allow_update, cause, pa, s2_level, s2_leaf, s2_leaf_addr
+          )) begin
         o.cause = cause;
         if (cause == CAUSE_GUEST_PAGE_FAULT) o.gppn = GPPN_W'(final_gpa >> 12);
         return o;
@@ -670,6 +734,7 @@ module lgn_ptw_ind_tb;
         busy_tags++;
         reads_issued++;
         read_jobs.push_back(j);
+        mem_events.push_back('{0, 0, mem_rd.req_addr, mem_rd.req_tag});
       end
       if (mem_wr.req_valid && mem_wr.req_ready) begin
         automatic write_job_t j;
@@ -694,6 +759,8 @@ module lgn_ptw_ind_tb;
         else atomics_at[mem_wr.req_addr[PA_W-1:3]] = 1;
         tag_busy[mem_wr.req_tag] = 1;
         busy_tags++;
+        j.event_index = mem_events.size();
+        mem_events.push_back('{1, 0, mem_wr.req_addr, mem_wr.req_tag});
         write_jobs.push_back(j);
       end
       if (busy_tags > max_busy_tags) max_busy_tags = busy_tags;
@@ -729,7 +796,10 @@ module lgn_ptw_ind_tb;
           end else begin
             mem_wr.rsp_err <= 1'b0;
             if (original == j.compare) mem_write(j.addr, j.swap);
-            else stat_failed_compares++;
+            else begin
+              stat_failed_compares++;
+              if (j.event_index < mem_events.size()) mem_events[j.event_index].failed = 1;
+            end
           end
           mem_wr.rsp_valid <= 1'b1;
           mem_wr.rsp_tag   <= j.tag;
@@ -812,6 +882,7 @@ module lgn_ptw_ind_tb;
     int unsigned reads_before;
     wait_quiet();
     reads_before = reads_issued;
+    mem_events.delete();
     index = requests.size();
     walk_queue.push_back(w);
     wait_quiet();
@@ -850,6 +921,7 @@ module lgn_ptw_ind_tb;
     requests.delete();
     fills.delete();
     inval_cycles.delete();
+    mem_events.delete();
   endtask
 
   // contexts and tables
@@ -1131,6 +1203,128 @@ module lgn_ptw_ind_tb;
     end_phase_checks("updates and errors");
   endtask
 
+  // reads of the last single walk from its start or its last failed AtomicCompare
+  function automatic int unsigned reads_since_restart();
+    int unsigned reads = 0;
+    foreach (mem_events[i]) begin
+      if (mem_events[i].compare && mem_events[i].failed) reads = 0;
+      else if (!mem_events[i].compare) reads++;
+    end
+    return reads;
+  endfunction
+
+  function automatic string event_text();
+    string text = "";
+    foreach (mem_events[i])
+    text = {
+      text,
+      $sformatf(
+          " %s%h",
+          mem_events[i].compare ? (mem_events[i].failed ? "F" : "C") : "R",
+          mem_events[i].addr
+      )
+    };
+    return text;
+  endfunction
+
+  // nested Sv48 over Sv48x4 with ADE=1 on tables whose leaves all lack A and D
+  task automatic test_nested_updates();
+    int index;
+    int unsigned reads;
+    int unsigned compares;
+    int unsigned position;
+    logic [63:0] va = 64'h0000_5000_0000_0000;
+    logic [63:0] gpa = 64'h0000_0700_0000_0000;
+    logic [63:0] moved_gpa = gpa + 64'h2000;
+    logic [63:0] clean_s1 = PTE_V | PTE_R | PTE_W | PTE_U;
+    logic [63:0] clean_s2 = PTE_V | PTE_R | PTE_W | PTE_U;
+    logic [PA_W-1:0] table_leaf[4];
+    logic [PA_W-1:0] s1_entry[4];
+    logic [PA_W-1:0] final_leaf;
+    logic [PA_W-1:0] expected[$];
+    logic [43:0] table_page;
+
+    s1_map(7, va, 0, 44'(gpa >> 12), clean_s1);
+    s1_map(7, va + 64'h1000, 0, 44'(gpa >> 12) + 1, clean_s1);
+    s2_map(7, gpa, 0, 44'h5_2000, clean_s2);
+    s2_map(7, gpa + 64'h1000, 0, 44'h5_2001, clean_s2);
+    s2_map(7, moved_gpa, 0, 44'h5_2002, clean_s2);
+    table_page = 44'(ctxs[7].s1_root);
+    for (int lvl = 3; lvl >= 0; lvl--) begin
+      table_leaf[3-lvl] = s2_leaf_addr(7, {8'h0, table_page, 12'h0});
+      mem_write(table_leaf[3-lvl], mem_read(table_leaf[3-lvl]) & ~(PTE_A | PTE_D));
+      s1_entry[3-lvl] = s1_table_addr(7, table_page, int'((va >> level_shift(lvl)) & 511));
+      table_page = pte_ppn(mem_read(s1_entry[3-lvl]));
+    end
+    final_leaf = s2_leaf_addr(7, gpa);
+    inval_queue.push_back(make_inval(INV_ALL, 0));
+
+    single("nested clean write", make_req(7, va, 1, 0, 0, 2, 0), index, reads);
+    $display("walker: nested Sv48x4 write over clean tables made %0d reads:%s", reads,
+             event_text());
+    if (reads > WALK_MAX_READS)
+      fail($sformatf("nested clean write made %0d reads, at most %0d", reads, WALK_MAX_READS));
+    expected = '{
+        table_leaf[0],
+        table_leaf[1],
+        table_leaf[2],
+        table_leaf[3],
+        table_leaf[3],
+        s1_entry[3],
+        final_leaf
+    };
+    compares = 0;
+    foreach (mem_events[i]) begin
+      if (!mem_events[i].compare) continue;
+      if (compares >= expected.size() || mem_events[i].addr != expected[compares])
+        fail($sformatf(
+             "AtomicCompare %0d at %h, expected order:%p", compares, mem_events[i].addr, expected));
+      // the A of a table page's stage-2 leaf comes just before the stage-1 read it allows
+      if (compares < 4 && (i + 1 >= mem_events.size() || mem_events[i+1].compare ||
+                           mem_events[i+1].addr != s1_entry[compares]))
+        fail($sformatf("table page %0d: no stage-1 read right after its A", compares));
+      compares++;
+    end
+    if (compares != expected.size())
+      fail($sformatf("%0d AtomicCompares, %0d expected", compares, expected.size()));
+    for (int k = 0; k < 3; k++)
+      if ((mem_read(table_leaf[k]) & (PTE_A | PTE_D)) != PTE_A)
+        fail($sformatf("table page %0d stage-2 leaf %h", k, mem_read(table_leaf[k])));
+    if ((mem_read(table_leaf[3]) & (PTE_A | PTE_D)) != (PTE_A | PTE_D))
+      fail($sformatf("leaf table page stage-2 leaf %h", mem_read(table_leaf[3])));
+    if ((mem_read(s1_entry[3]) & (PTE_A | PTE_D)) != (PTE_A | PTE_D))
+      fail($sformatf("stage-1 leaf after a write: %h", mem_read(s1_entry[3])));
+    if ((mem_read(final_leaf) & (PTE_A | PTE_D)) != (PTE_A | PTE_D))
+      fail($sformatf("final stage-2 leaf after a write: %h", mem_read(final_leaf)));
+
+    // another agent moves the stage-1 leaf before its compare lands: re-read, then the new GPA
+    s1_entry[3] += 8;
+    final_leaf = s2_leaf_addr(7, moved_gpa);
+    // the walk reads the tables as they were before the store too
+    void'(reference_walk(make_req(7, va + 64'h1000, 0, 0, 0, 2, 1)));
+    model_view[s1_entry[3][PA_W-1:3]] = make_pte(44'(moved_gpa >> 12), clean_s1);
+    interfere[s1_entry[3][PA_W-1:3]]  = make_pte(44'(moved_gpa >> 12), clean_s1);
+    inval_queue.push_back(make_inval(INV_ALL, 0));
+    single("nested failed compare", make_req(7, va + 64'h1000, 0, 0, 0, 2, 1), index, reads);
+    model_view.delete();
+    $display("walker: nested walk with a failed compare:%s", event_text());
+    position = mem_events.size();
+    foreach (mem_events[i]) if (mem_events[i].failed && position == mem_events.size()) position = i;
+    if (position == mem_events.size() || mem_events[position].addr != s1_entry[3])
+      fail("no failed AtomicCompare on the moved stage-1 leaf");
+    else if (position + 1 >= mem_events.size() || mem_events[position+1].compare ||
+             mem_events[position+1].addr != s1_entry[3])
+      fail("the walk did not restart at a re-read of the stage-1 leaf");
+    if (reads_since_restart() > WALK_MAX_READS)
+      fail($sformatf(
+           "%0d reads after the restart, at most %0d", reads_since_restart(), WALK_MAX_READS));
+    if (mem_read(s1_entry[3]) != make_pte(44'(moved_gpa >> 12), clean_s1 | PTE_A))
+      fail($sformatf("moved stage-1 leaf after the walk: %h", mem_read(s1_entry[3])));
+    if ((mem_read(final_leaf) & (PTE_A | PTE_D)) != PTE_A)
+      fail($sformatf("stage-2 leaf of the new GPA after a read: %h", mem_read(final_leaf)));
+    end_phase_checks("nested updates");
+  endtask
+
   task automatic run_random(int unsigned count, bit with_reset);
     rsp_ready_pct = 60;
     for (int n = 0; n < count; n++) begin
@@ -1219,6 +1413,7 @@ module lgn_ptw_ind_tb;
     test_walk_cache();
     test_concurrency_and_merging();
     test_updates_and_errors();
+    test_nested_updates();
     run_random(2500, 1);
 
     $display("walker: %0d translations, %0d faults, %0d stale, %0d atomics, %0d failed compares",
