@@ -149,7 +149,8 @@ class CleanNestedTables(TopTest):
 
     Every stage-1 table page and data page lies in its own 512 GiB guest
     region, so no stage-2 translation of a walk shares a non-leaf entry with
-    another and every walk-cache lookup of the walk misses.
+    another and every walk-cache lookup of the walk misses. Only a GPA that
+    a restart translates again may find its own pointers.
     """
 
     data_region = 0x100
@@ -199,6 +200,8 @@ class CleanNestedTables(TopTest):
         access = Access(va, did=DID, write=write, priv=True)
         interference = interference or {}
         predicted = self.model.translate(access, interference=interference)
+        # a stage-2 translation repeated after a restart may start below the pointers the walk read before
+        reusing = self.model.translate(access, interference=interference, reuse=True)
         if predicted.fault:
             self.check(False, f"{name}: the model faults with {predicted}")
             return predicted
@@ -222,6 +225,8 @@ class CleanNestedTables(TopTest):
         slots = [slot for slot, events in self.trace.events.items() if events]
         self.check(len(slots) == 1, f"{name}: walk traffic on walk slots {slots}")
         seen = self.trace.events[slots[0]] if slots else []
+        if seen != list(predicted.events) and seen == list(reusing.events):
+            predicted = reusing
         expected = list(predicted.events)
         self.check(seen == expected, f"{name}: walker port {format_events(seen)}, model {format_events(expected)}")
         reads = [address for kind, address in seen if kind == "read"]

@@ -443,7 +443,7 @@ class IommuModel:
             asid=asid,
         )
 
-    def translate_with(self, access, context, epoch, cached_epoch=None, interference=None):
+    def translate_with(self, access, context, epoch, cached_epoch=None, interference=None, reuse=False):
         """Walk with a resolved context against memory at an epoch, with walk-cache entries from cached_epoch."""
         address = access.address
         if isinstance(context, ContextFault):
@@ -493,6 +493,7 @@ class IommuModel:
                     epoch,
                     cached_epoch,
                     interference,
+                    reuse,
                 )
                 s1_size = s1_leaf.size
                 size = min(s1_leaf.size, s2_leaf.size)
@@ -520,11 +521,13 @@ class IommuModel:
             epoch=epoch,
         )
 
-    def translate(self, access, epoch=None, interference=None):
+    def translate(self, access, epoch=None, interference=None, reuse=False):
         """The answer a block with empty caches gives at an epoch (default: now).
 
         interference maps a PTE address to the value that another agent
-        stores there just after the walk's first read of it.
+        stores there just after the walk's first read of it. With reuse, a
+        nested walk's stage-2 translations start below the deepest stage-2
+        pointer that the walk has read already, as a walk-cache hit may.
         """
         if epoch is None:
             epoch = self.seal()
@@ -535,7 +538,7 @@ class IommuModel:
                 return Outcome(cause=Cause.ACCESS_FAULT, record=None, epoch=epoch)
             return Outcome(pa=access.address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch)
         context = self.read_context(access.did, access.pid, epoch)
-        return self.translate_with(access, context, epoch, interference=interference)
+        return self.translate_with(access, context, epoch, interference=interference, reuse=reuse)
 
     # legal answers while caches may hold older state
 

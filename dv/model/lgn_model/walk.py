@@ -91,6 +91,7 @@ class Walk:
     ade: bool = False
     cached_epoch: int = None
     interference: dict = field(default_factory=dict)
+    reuse: bool = False
     reads: list = field(default_factory=list)
     updates: list = field(default_factory=list)
     atomics: list = field(default_factory=list)
@@ -101,6 +102,8 @@ class Walk:
     trace: list = field(default_factory=list)
     replay: list = field(default_factory=list)
     known: dict = field(default_factory=dict)
+    pointers: dict = field(default_factory=dict)
+    attempt_pointers: dict = field(default_factory=dict)
     interfered: set = field(default_factory=set)
 
     @property
@@ -169,6 +172,7 @@ class Walk:
         while True:
             self.trace = []
             self.pending = []
+            self.attempt_pointers = {}
             try:
                 return body()
             except CompareFailed as failed:
@@ -191,7 +195,18 @@ class Walk:
             raise WalkFault(cause, gpa=fault_gpa)
         table = root_ppn << PAGE_SHIFT
         global_ = False
-        for level in range(fmt.levels - 1, -1, -1):
+        top = fmt.levels - 1
+        if self.reuse and guest:
+            # the walk cache may hold the deepest stage-2 pointer that this walk has read already,
+            # and a replayed part of the walk repeats its own attempt
+            pointers = self.pointers if len(self.trace) >= len(self.replay) else self.attempt_pointers
+            for level in range(1, fmt.levels):
+                pointer = pointers.get((root_ppn, level, address >> (PAGE_SHIFT + 9 * level)))
+                if pointer is not None:
+                    table = pte_ppn(pointer) << PAGE_SHIFT
+                    top = level - 1
+                    break
+        for level in range(top, -1, -1):
             entry_address = table + 8 * fmt.index(address, level)
             physical = table_address(entry_address) if table_address else entry_address
             try:
@@ -224,6 +239,9 @@ class Walk:
                         self.pending.append((physical, wanted, step))
                 output = ((pte_ppn(pte) << PAGE_SHIFT) & ~(size - 1)) | (address & (size - 1))
                 return Leaf(output, size, pte, global_ and not guest, physical, step, address)
+            if guest:
+                key = (root_ppn, level, address >> (PAGE_SHIFT + 9 * level))
+                self.pointers[key] = self.attempt_pointers[key] = pte
             table = pte_ppn(pte) << PAGE_SHIFT
         raise AssertionError("unreachable")
 
@@ -325,8 +343,9 @@ def translate_nested(
     epoch=None,
     cached_epoch=None,
     interference=None,
+    reuse=False,
 ):
-    walk = Walk(memory, epoch, ade, cached_epoch, dict(interference or {}))
+    walk = Walk(memory, epoch, ade, cached_epoch, dict(interference or {}), reuse)
 
     def body():
         table_pages = TablePages(walk, s2_fmt, s2_root)

@@ -207,3 +207,23 @@ def test_restart_that_finds_the_update_done_makes_no_compare(tables):
     assert (tables.s1_leaf, by_other, by_other) not in walk.updates
     # the D of the first update stays although the stage-1 leaf was not written
     assert tables.table_leaves[3] in [address for address, _, new in walk.updates if new & PTE_D]
+
+
+def test_reuse_starts_below_the_deepest_stage2_pointer_already_read(tables):
+    access = Access(VA, write=True, priv=True)
+    walk, _, s2 = translate_nested(tables.memory, SV48, S1_TABLES[0] >> 12, SV48X4, S2_ROOT >> 12, VA, access, ade=True, reuse=True)
+    assert s2.address == PA
+    assert len(walk.reads) == 13
+    assert walk.reads[-2:] == tables.s2_path(GPA)[2:]
+    assert len(walk.atomics) == 7
+
+
+def test_restart_with_reuse_reads_only_the_final_leaf_again(tables):
+    leaf = tables.table_leaves[3]
+    tables.memory.write64(leaf, make_pte(S1_TABLE_PA + 0x3000 >> 12, CLEAN_S2 | PTE_A))
+    by_other = make_pte(S1_TABLE_PA + 0x3000 >> 12, CLEAN_S2 | PTE_A | RSW)
+    access = Access(VA, write=True, priv=True)
+    walk, _, _ = translate_nested(
+        tables.memory, SV48, S1_TABLES[0] >> 12, SV48X4, S2_ROOT >> 12, VA, access, ade=True, interference={leaf: by_other}, reuse=True
+    )
+    assert walk.reads[walk.restarts[0] :] == [leaf, tables.s1_leaf, tables.final_leaf]
