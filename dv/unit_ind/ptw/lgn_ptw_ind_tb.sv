@@ -1058,6 +1058,7 @@ module lgn_ptw_ind_tb;
   task automatic test_walk_cache();
     int index;
     int unsigned reads;
+    logic [43:0] table_page;
     logic [63:0] va = 64'h0000_0040_1234_5000;
     // stage 1 only: second page under the same table needs one read
     s1_map(6, va, 0, 44'h77000, LEAF_RW);
@@ -1094,6 +1095,14 @@ module lgn_ptw_ind_tb;
     s1_map(7, va + 64'h1000, 0, 44'h6_0001, LEAF_RW);
     s2_map(7, 64'h6_0000_000, 0, 44'h5_1000, LEAF_RW);
     s2_map(7, 64'h6_0001_000, 0, 44'h5_1001, LEAF_RW);
+    // the table-page array keeps only pages whose stage-2 leaf had A set when read
+    table_page = 44'(ctxs[7].s1_root);
+    for (int lvl = 3; lvl >= 0; lvl--) begin
+      logic [PA_W-1:0] leaf = s2_leaf_addr(7, {8'h0, table_page, 12'h0});
+      logic [PA_W-1:0] entry = s1_table_addr(7, table_page, int'((va >> level_shift(lvl)) & 511));
+      mem_write(leaf, mem_read(leaf) | PTE_A);
+      table_page = pte_ppn(mem_read(entry));
+    end
     inval_queue.push_back(make_inval(INV_ALL, 0));
     single("nested cold", make_req(7, va, 0, 0, 0, 1, 0), index, reads);
     $display("walker: cold nested Sv48 over Sv48x4 walk made %0d reads", reads);
