@@ -192,9 +192,15 @@ class CleanNestedTables(TopTest):
     def final_leaf(self, va):
         return self.stage2.pte_address(self.gpas[va], 0, create=False)
 
-    async def walk(self, name, va, write, interference=None):
-        """One uncached walk, checked against the model's reads, AtomicCompares and PTE values."""
-        await self.invalidate_and_sync(Command(Opcode.INVAL_ALL))
+    async def walk(self, name, va, write, interference=None, cold=True):
+        """One walk, checked against the model's reads, AtomicCompares and PTE values.
+
+        A walk that may use the walk cache (cold=False) reads a number of
+        PTEs that the model does not predict, so only its AtomicCompares,
+        its bound and the PTE values are checked.
+        """
+        if cold:
+            await self.invalidate_and_sync(Command(Opcode.INVAL_ALL))
         self.trace.clear()
         memory = self.model.memory
         access = Access(va, did=DID, write=write, priv=True)
@@ -228,15 +234,23 @@ class CleanNestedTables(TopTest):
         if seen != list(predicted.events) and seen == list(reusing.events):
             predicted = reusing
         expected = list(predicted.events)
-        self.check(seen == expected, f"{name}: walker port {format_events(seen)}, model {format_events(expected)}")
         reads = [address for kind, address in seen if kind == "read"]
         compares = [address for kind, address in seen if kind == "compare"]
         failed = self.trace.restarts[slots[0]] if slots else []
         since_restart = self.trace.reads_since_restart(slots[0]) if slots else 0
-        self.check(
-            since_restart <= WALK_READ_LIMIT and since_restart == predicted.reads_since_restart,
-            f"{name}: {since_restart} reads since the walk's start or restart, model {predicted.reads_since_restart}, limit {WALK_READ_LIMIT}",
-        )
+        if cold:
+            self.check(seen == expected, f"{name}: walker port {format_events(seen)}, model {format_events(expected)}")
+            self.check(
+                since_restart == predicted.reads_since_restart,
+                f"{name}: {since_restart} reads since the walk's start or restart, model {predicted.reads_since_restart}",
+            )
+        else:
+            expected_compares = [address for kind, address in expected if kind == "compare"]
+            self.check(
+                compares == expected_compares,
+                f"{name}: AtomicCompares {[hex(a) for a in compares]}, model {[hex(a) for a in expected_compares]} ({format_events(seen)})",
+            )
+        self.check(since_restart <= WALK_READ_LIMIT, f"{name}: {since_restart} reads since the walk's start or restart, limit {WALK_READ_LIMIT}")
         self.check(len(compares) == len(predicted.atomics), f"{name}: {len(compares)} AtomicCompares, model {len(predicted.atomics)}")
 
         final = {address: interference.get(address, value) for address, value in before.items()}
@@ -295,3 +309,28 @@ class NestedCompareRestarts(CleanNestedTables):
         leaf = self.table_leaf(vas[3], 0)
         self.model.write64(leaf, memory.read64(leaf) | PTE_A)
         await self.walk("leaf table page's leaf rewritten by another agent", vas[3], True, {leaf: memory.read64(leaf) | SOFTWARE_BIT})
+
+
+@pyuvm.test()
+class NestedWarmTablePage(CleanNestedTables):
+    """A write whose leaf table page comes from a warm walk cache with D=0 at stage 2: that page is translated again for its D."""
+
+    async def body(self):
+        base = 1 << 39
+        vas = [base, base + KIB4]
+        await self.build(vas)
+        memory = self.model.memory
+        for level in range(4):
+            leaf = self.table_leaf(base, level)
+            self.model.write64(leaf, memory.read64(leaf) | PTE_A)
+        for leaf in (self.stage1_leaf(base), self.final_leaf(base)):
+            self.model.write64(leaf, memory.read64(leaf) | PTE_A | PTE_D)
+
+        await self.walk("read that fills the walk cache", base, False)
+        await self.walk("write beside it", base + KIB4, True, cold=False)
+        kept = self.table_leaf(base, 0)
+        seen = next((events for events in self.trace.events.values() if events), [])
+        self.check(("compare", kept) in seen, f"no D on the leaf table page's stage-2 leaf at {kept:#x}")
+        if ("read", kept) in seen and ("read", self.stage1_leaf(base + KIB4)) in seen:
+            repeated = seen.index(("read", kept)) > seen.index(("read", self.stage1_leaf(base + KIB4)))
+            self.logger.info("leaf table page %s", "translated again after the stage-1 leaf" if repeated else "read before the stage-1 leaf")
