@@ -5,7 +5,8 @@ module lgn_ptw_formal
     parameter int unsigned SLOTS       = 2,
     parameter int unsigned QUEUE_DEPTH = 2,
     parameter bit          STEP_FREE   = 1'b0,
-    parameter bit          QUEUE_FREE  = 1'b0
+    parameter bit          QUEUE_FREE  = 1'b0,
+    parameter bit          COVER       = 1'b0
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
@@ -190,45 +191,47 @@ module lgn_ptw_formal
     assert property (@(posedge clk_i) !initialized || update_kept);
   end
 
-  // the most reads a pass of a walk can still make, the one already issued from a read state
-  // not included
+  // the most reads a walk can still make, the one already issued from a read state not included
   function automatic int unsigned budget(input walk_slot_t slot);
-    int unsigned table_reads;
-    table_reads = (slot.s2_purpose == S2_TABLE) ? 5 * slot.s1_level + 5 : 0;
+    int unsigned after;
+    int unsigned retranslate;
+    unique case (slot.s2_purpose)
+      S2_TABLE: after = 5 * slot.s1_level + 5;
+      S2_AD_TABLE: after = 4;
+      default: after = 0;
+    endcase
+    retranslate = (slot.key.mode == MODE_NESTED && slot.s1_level == '0 && !slot.table_kept &&
+                   !slot.table_dirty) ? 4 : 0;
     unique case (slot.state)
       WS_S1_LOOKUP, WS_S1_LOOKUP_WAIT: return WALK_MAX_READS;
-      WS_S1_READ: return 5 * slot.s1_level + 5;
-      WS_S1_READ_WAIT: return 5 * slot.s1_level + 4;
-      WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT: return 4 + table_reads;
-      WS_S2_READ: return slot.s2_level + 1 + table_reads;
-      WS_S2_READ_WAIT: return slot.s2_level + table_reads;
+      WS_S1_READ: return 5 * slot.s1_level + 5 + retranslate;
+      WS_S1_READ_WAIT: return 5 * slot.s1_level + 4 + retranslate;
+      WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT: return 4 + after;
+      WS_S2_READ: return slot.s2_level + 1 + after;
+      WS_S2_READ_WAIT: return slot.s2_level + after;
+      WS_UPDATE, WS_UPDATE_WAIT:
+      return (slot.update_kind == UPD_TABLE_A) ? 5 * slot.s1_level + 5 : 0;
       default: return 0;
     endcase
   endfunction
 
-  // an accessed/dirty step that translates a table page at stage 2 begins a pass
-  function automatic logic ad_lookup(input walk_slot_t slot);
-    return slot.state == WS_S2_LOOKUP && slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE};
-  endfunction
-
-  // slot ownership and the reads of each pass
+  // slot ownership and the reads of each walk since its start or last restart
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] retire;
   logic [SLOTS-1:0][READ_COUNT_W-1:0] reads;
-  logic [SLOTS-1:0][READ_COUNT_W-1:0] pass_reads;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
     logic start;
     logic read;
     logic answered;
-    logic fresh;
+    logic restart;
 
     assign start = u_dut.allocate && u_dut.free_one[i];
     assign read = u_dut.read_load && u_dut.read_grant[i];
     assign retire[i] = u_dut.respond_load && u_dut.respond_grant[i] && u_dut.respond_last;
-    assign answered = u_dut.updated_valid && u_dut.updated_slot == MEM_TAG_W'(i);
-    assign fresh = ad_lookup(slots[i]);
-    assign pass_reads[i] = fresh ? '0 : reads[i];
+    assign answered = u_dut.updated_valid && u_dut.updated_slot == MEM_TAG_W'(i) &&
+        !u_dut.updated_err;
+    assign restart = answered && u_dut.updated_original != slots[i].update_compare;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -240,7 +243,7 @@ module lgn_ptw_formal
         end else if (retire[i]) begin
           owned[i] <= 1'b0;
         end
-        if (start || answered || fresh) begin
+        if (start || restart) begin
           reads[i] <= '0;
         end else if (read && reads[i] != '1) begin
           reads[i] <= reads[i] + 1'b1;
@@ -277,12 +280,56 @@ module lgn_ptw_formal
     assert property (@(posedge clk_i) !initialized || !retire[i] ||
         (!read_owed[i] && !lookup_owed[i] && !update_owed[i]));
 
-    // reads made plus the most still to come stay within 24 in every pass
+    // reads made since the start or the last restart plus the most still to come stay within 24
     a_read_bound :
-    assert property (@(posedge clk_i) !initialized || !owned[i] ||
-        int'(pass_reads[i]) + int'(budget(
+    assert property (@(posedge clk_i) !initialized || !owned[i] || int'(reads[i]) + int'(budget(
         slots[i]
     )) <= int'(WALK_MAX_READS));
+
+    // a nested Sv48x4 walk of 24 reads that sets every A on its way and A and D on both leaves
+    if (COVER) begin : g_cover
+      logic [2:0] table_accessed;
+      logic s1_dirtied;
+      logic s2_dirtied;
+      logic restarted;
+      logic clean_update;
+
+      assign clean_update = answered && !restart && !slots[i].update_compare.a &&
+          !slots[i].update_compare.d && slots[i].update_dirty;
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || start) begin
+          table_accessed <= '0;
+          s1_dirtied <= 1'b0;
+          s2_dirtied <= 1'b0;
+          restarted <= 1'b0;
+        end else begin
+          if (answered && !restart && slots[i].update_kind == UPD_TABLE_A) begin
+            table_accessed <= table_accessed + 1'b1;
+          end
+          if (clean_update && slots[i].update_kind == UPD_S1_LEAF) begin
+            s1_dirtied <= 1'b1;
+          end
+          if (clean_update && slots[i].update_kind == UPD_S2_FINAL) begin
+            s2_dirtied <= 1'b1;
+          end
+          if (restart) begin
+            restarted <= 1'b1;
+          end
+        end
+      end
+
+      c_walk_24_reads :
+      cover property (@(posedge clk_i) initialized && retire[i] && !slots[i].fault &&
+          slots[i].key.mode == MODE_NESTED && slots[i].key.s1_fmt == S1_SV48 &&
+          slots[i].key.s2_fmt == S2_SV48X4 && int'(reads[i]) == int'(WALK_MAX_READS) &&
+          table_accessed == 3'd4 && s1_dirtied && s2_dirtied && !restarted);
+    end
+  end
+
+  // the cover's environment answers at once and sends no invalidation
+  if (COVER) begin : g_cover_env
+    assume property (@(posedge clk_i) rd_ready_i && wr_ready_i && rsp_ready_i && !inval_valid_i);
   end
 
   // copies of the slot arrays, indexed by the watched slot below

@@ -1,26 +1,33 @@
 [tasks]
 steps
-passes
+reads
 slots
+reads_cover
 
 [options]
-mode prove
+~reads_cover: mode prove
+reads_cover: mode cover
+reads_cover: depth 160
+reads_cover: skip 150
 timeout 2400
 
 [engines]
-abc pdr
+~reads_cover: abc pdr
+reads_cover: smtbmc boolector
 
 [script]
 steps: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=0 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
-passes: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=0 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
+reads: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=0 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
 slots: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=1 -G QUEUE_FREE=1 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
+reads_cover: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=0 -G COVER=1 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
 prep -top lgn_ptw_formal
 memory_map
 steps: delete t:$check r:FLAVOR=assert %i c:*_kept c:*_waiting %u %d
-passes: delete t:$check r:FLAVOR=assert %i c:*a_read_bound* c:*_kept c:*_waiting %u %u %d
-passes: chformal -assert2assume c:*_kept c:*_waiting
+reads: delete t:$check r:FLAVOR=assert %i c:*a_read_bound* c:*_kept c:*_waiting %u %u %d
+reads: chformal -assert2assume c:*_kept c:*_waiting
 slots: cutpoint w:u_dut.stepped w:u_dut.looked_up w:u_dut.updated w:u_dut.head_valid w:u_dut.head w:u_dut.queue_stale w:u_dut.queue_busy
 slots: delete c:*a_read_bound*
+reads_cover: delete t:$check r:FLAVOR=assert %i
 
 [files]
 ../../rtl/lgn_pkg.sv

@@ -43,6 +43,8 @@ module lgn_ptw_formal_chk
     input walk_slot_t                   looked_up,
     input logic                         updated_valid,
     input logic       [  MEM_TAG_W-1:0] updated_slot,
+    input logic                         updated_err,
+    input logic       [ MEM_DATA_W-1:0] updated_original,
     input walk_slot_t                   updated,
 
     input logic                   read_load,
@@ -78,25 +80,28 @@ module lgn_ptw_formal_chk
         next.state <= WS_RESPOND;
   endfunction
 
-  // the most reads a pass of a walk can still make, the one already issued from a read state
-  // not included
+  // the most reads a walk can still make, the one already issued from a read state not included
   function automatic int budget(input walk_slot_t slot);
-    int table_reads;
-    table_reads = (slot.s2_purpose == S2_TABLE) ? 5 * int'(slot.s1_level) + 5 : 0;
+    int after;
+    int retranslate;
+    case (slot.s2_purpose)
+      S2_TABLE: after = 5 * int'(slot.s1_level) + 5;
+      S2_AD_TABLE: after = 4;
+      default: after = 0;
+    endcase
+    retranslate = (slot.key.mode == MODE_NESTED && slot.s1_level == '0 && !slot.table_kept &&
+                   !slot.table_dirty) ? 4 : 0;
     case (slot.state)
       WS_S1_LOOKUP, WS_S1_LOOKUP_WAIT: return int'(WALK_MAX_READS);
-      WS_S1_READ: return 5 * int'(slot.s1_level) + 5;
-      WS_S1_READ_WAIT: return 5 * int'(slot.s1_level) + 4;
-      WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT: return 4 + table_reads;
-      WS_S2_READ: return int'(slot.s2_level) + 1 + table_reads;
-      WS_S2_READ_WAIT: return int'(slot.s2_level) + table_reads;
+      WS_S1_READ: return 5 * int'(slot.s1_level) + 5 + retranslate;
+      WS_S1_READ_WAIT: return 5 * int'(slot.s1_level) + 4 + retranslate;
+      WS_S2_LOOKUP, WS_S2_LOOKUP_WAIT: return 4 + after;
+      WS_S2_READ: return int'(slot.s2_level) + 1 + after;
+      WS_S2_READ_WAIT: return int'(slot.s2_level) + after;
+      WS_UPDATE, WS_UPDATE_WAIT:
+      return (slot.update_kind == UPD_TABLE_A) ? 5 * int'(slot.s1_level) + 5 : 0;
       default: return 0;
     endcase
-  endfunction
-
-  // an accessed/dirty step that translates a table page at stage 2 begins a pass
-  function automatic logic ad_lookup(input walk_slot_t slot);
-    return slot.state == WS_S2_LOOKUP && slot.s2_purpose inside {S2_A_TABLE, S2_AD_TABLE};
   endfunction
 
   // the proofs assume one answer for each read, lookup and update
@@ -111,17 +116,14 @@ module lgn_ptw_formal_chk
     logic read;
     logic retire;
     logic load;
-    logic answered;
-    logic fresh;
-    int   pass_reads;
+    logic restart;
 
     assign start = allocate && free_one[i];
     assign read = rd_valid && rd_ready && rd_tag == MEM_TAG_W'(i);
     assign retire = respond_load && respond_grant[i] && respond_last;
     assign load = read_load && read_grant[i];
-    assign answered = updated_valid && updated_slot == MEM_TAG_W'(i);
-    assign fresh = ad_lookup(slot_q[i]);
-    assign pass_reads = fresh ? 0 : reads[i];
+    assign restart = updated_valid && updated_slot == MEM_TAG_W'(i) && !updated_err &&
+        updated_original != slot_q[i].update_compare;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -151,7 +153,7 @@ module lgn_ptw_formal_chk
         end else if (retire) begin
           owned[i] <= 1'b0;
         end
-        if (start || answered || fresh) begin
+        if (start || restart) begin
           reads[i] <= 0;
         end else if (load) begin
           reads[i] <= reads[i] + 1;
@@ -189,10 +191,10 @@ module lgn_ptw_formal_chk
     assert property (retire |-> !read_owed[i] && !lookup_owed[i] && !update_owed[i])
     else $error("walk slot %0d retired with a read, lookup or update outstanding", i);
 
-    // reads made plus the most still to come stay within 24 in every pass
+    // reads made since the start or the last restart plus the most still to come stay within 24
     a_read_bound :
-    assert property (owned[i] |-> pass_reads + budget(slot_q[i]) <= int'(WALK_MAX_READS))
-    else $error("walk in slot %0d may read more than %0d entries in one pass", i, WALK_MAX_READS);
+    assert property (owned[i] |-> reads[i] + budget(slot_q[i]) <= int'(WALK_MAX_READS))
+    else $error("walk in slot %0d may read more than %0d entries", i, WALK_MAX_READS);
   end
 
   a_rd_rsp_owed :
