@@ -195,6 +195,46 @@ module lgn_ptw_formal_chk
     a_read_bound :
     assert property (owned[i] |-> reads[i] + budget(slot_q[i]) <= int'(WALK_MAX_READS))
     else $error("walk in slot %0d may read more than %0d entries", i, WALK_MAX_READS);
+
+    // a nested Sv48x4 walk of 24 reads that sets every A on its way and A and D on both leaves
+    logic answered;
+    logic clean_update;
+    logic [2:0] table_accessed;
+    logic s1_dirtied;
+    logic s2_dirtied;
+    logic restarted;
+
+    assign answered = updated_valid && updated_slot == MEM_TAG_W'(i) && !updated_err && !restart;
+    assign clean_update = answered && !slot_q[i].update_compare.a && !slot_q[i].update_compare.d &&
+        slot_q[i].update_dirty;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || start) begin
+        table_accessed <= '0;
+        s1_dirtied <= 1'b0;
+        s2_dirtied <= 1'b0;
+        restarted <= 1'b0;
+      end else begin
+        if (answered && slot_q[i].update_kind == UPD_TABLE_A) begin
+          table_accessed <= table_accessed + 1'b1;
+        end
+        if (clean_update && slot_q[i].update_kind == UPD_S1_LEAF) begin
+          s1_dirtied <= 1'b1;
+        end
+        if (clean_update && slot_q[i].update_kind == UPD_S2_FINAL) begin
+          s2_dirtied <= 1'b1;
+        end
+        if (restart) begin
+          restarted <= 1'b1;
+        end
+      end
+    end
+
+    c_walk_24_reads :
+    cover property (retire && !slot_q[i].fault && slot_q[i].key.mode == MODE_NESTED &&
+        slot_q[i].key.s1_fmt == S1_SV48 && slot_q[i].key.s2_fmt == S2_SV48X4 &&
+        reads[i] == int'(WALK_MAX_READS) && table_accessed == 3'd4 && s1_dirtied &&
+        s2_dirtied && !restarted);
   end
 
   a_rd_rsp_owed :
