@@ -5,7 +5,7 @@ from env import TopTest
 from images import KIB4, READ_WRITE, Allocator, Space
 from scoreboard import WALK_IDS
 
-from lgn_model.formats import PTE_A, PTE_D, PTE_U, PTE_V, Access, Command, DeviceContext, Mode, Opcode, Reg, make_pte
+from lgn_model.formats import PTE_A, PTE_D, PTE_R, PTE_U, PTE_V, PTE_W, Access, Cause, Command, DeviceContext, Mode, Opcode, Reg, make_pte
 from lgn_model.walk import WALK_READ_LIMIT
 
 DID = 0x0071
@@ -192,7 +192,7 @@ class CleanNestedTables(TopTest):
     def final_leaf(self, va):
         return self.stage2.pte_address(self.gpas[va], 0, create=False)
 
-    async def walk(self, name, va, write, interference=None, cold=True):
+    async def walk(self, name, va, write, interference=None, cold=True, cause=None):
         """One walk, checked against the model's reads, AtomicCompares and PTE values.
 
         A walk that may use the walk cache (cold=False) reads a number of
@@ -208,8 +208,8 @@ class CleanNestedTables(TopTest):
         predicted = self.model.translate(access, interference=interference)
         # a stage-2 translation repeated after a restart may start below the pointers the walk read before
         reusing = self.model.translate(access, interference=interference, reuse=True)
-        if predicted.fault:
-            self.check(False, f"{name}: the model faults with {predicted}")
+        if predicted.cause != cause:
+            self.check(False, f"{name}: the model answers {predicted}, the test expects {cause}")
             return predicted
         before = {address: memory.read64(address) for address in predicted.reads}
         stored = []
@@ -225,7 +225,7 @@ class CleanNestedTables(TopTest):
         else:
             response = await self.read(va + 0x40, DID)
         self.env.walker.after_read = None
-        self.check(response.resp == 0, f"{name}: answered {response.resp}")
+        self.check(response.resp == (2 if cause else 0), f"{name}: answered {response.resp}")
         self.check(sorted(stored) == sorted(interference), f"{name}: stores after the walker's read made at {[hex(a) for a in stored]}")
 
         slots = [slot for slot, events in self.trace.events.items() if events]
@@ -334,3 +334,26 @@ class NestedWarmTablePage(CleanNestedTables):
         if ("read", kept) in seen and ("read", self.stage1_leaf(base + KIB4)) in seen:
             repeated = seen.index(("read", kept)) > seen.index(("read", self.stage1_leaf(base + KIB4)))
             self.logger.info("leaf table page %s", "translated again after the stage-1 leaf" if repeated else "read before the stage-1 leaf")
+
+
+@pyuvm.test()
+class NestedFaultAfterEarlyAccess(CleanNestedTables):
+    """Walks that fault after setting A on table pages keep those A bits and make no other update."""
+
+    async def body(self):
+        vas = [(index + 1) << 39 for index in range(2)]
+        await self.build(vas)
+        memory = self.model.memory
+
+        leaf = self.final_leaf(vas[0])
+        self.model.write64(leaf, memory.read64(leaf) & ~PTE_V)
+        predicted = await self.walk("final GPA not mapped", vas[0], True, cause=Cause.GUEST_PAGE_FAULT)
+        self.check(len(predicted.atomics) == 4, f"model gives {len(predicted.atomics)} AtomicCompares before the fault")
+
+        # the leaf table page is read-only at stage 2, so the stage-1 leaf's update faults on it
+        leaf = self.table_leaf(vas[1], 0)
+        self.model.write64(leaf, memory.read64(leaf) & ~PTE_W | PTE_R)
+        predicted = await self.walk("leaf table page read-only", vas[1], False, cause=Cause.GUEST_PAGE_FAULT)
+        self.check(predicted.record is not None and predicted.record.s1_table, f"model record {predicted.record}")
+        self.check(len(predicted.reads) == WALK_READ_LIMIT - 4, f"model gives {len(predicted.reads)} reads before the fault")
+        await self.wait_records(2)

@@ -426,6 +426,7 @@ class IommuModel:
         stallable = cause in WALKER_CAUSES and stall and not suppress and record is not None
         kind, vmid, asid = tags or (None, 0, 0)
         # an A set early on a table page's stage-2 leaf stays set when the walk faults later
+        reads = tuple(walk.reads) if walk else tuple(reads)
         updates = tuple(walk.updates) if walk else ()
         atomics = tuple(walk.atomics) if walk else ()
         events = tuple(walk.events) if walk else ()
@@ -433,7 +434,7 @@ class IommuModel:
             cause=cause,
             record=record,
             stallable=stallable,
-            reads=tuple(reads),
+            reads=reads,
             updates=updates,
             atomics=atomics,
             events=events,
