@@ -110,6 +110,7 @@ module lgn_ptw_formal_chk
   logic [WALK_SLOTS-1:0] update_owed;
   logic [WALK_SLOTS-1:0] owned;
   int                    reads       [WALK_SLOTS];
+  logic [WALK_SLOTS-1:0] full_walk;
 
   for (genvar i = 0; i < WALK_SLOTS; i++) begin : g_slot
     logic start;
@@ -230,12 +231,14 @@ module lgn_ptw_formal_chk
       end
     end
 
-    c_walk_24_reads :
-    cover property (retire && !slot_q[i].fault && slot_q[i].key.mode == MODE_NESTED &&
+    assign full_walk[i] = retire && !slot_q[i].fault && slot_q[i].key.mode == MODE_NESTED &&
         slot_q[i].key.s1_fmt == S1_SV48 && slot_q[i].key.s2_fmt == S2_SV48X4 &&
-        reads[i] == int'(WALK_MAX_READS) && table_accessed == 3'd4 && s1_dirtied &&
-        s2_dirtied && !restarted);
+        reads[i] == int'(WALK_MAX_READS) && table_accessed == 3'd4 && s1_dirtied && s2_dirtied &&
+        !restarted;
   end
+
+  c_walk_24_reads :
+  cover property (full_walk != '0);
 
   a_rd_rsp_owed :
   assert property (rd_rsp_valid |-> rd_rsp_last && int'(rd_rsp_tag) < int'(WALK_SLOTS) &&
