@@ -218,6 +218,7 @@ module lgn_ptw_formal
   // slot ownership and the reads of each walk since its start or last restart
   logic [SLOTS-1:0] owned;
   logic [SLOTS-1:0] retire;
+  logic [SLOTS-1:0] full_walk;
   logic [SLOTS-1:0][READ_COUNT_W-1:0] reads;
 
   for (genvar i = 0; i < SLOTS; i++) begin : g_slot
@@ -287,7 +288,7 @@ module lgn_ptw_formal
     )) <= int'(WALK_MAX_READS));
 
     // a nested Sv48x4 walk of 24 reads that sets every A on its way and A and D on both leaves
-    if (COVER) begin : g_cover
+    if (COVER) begin : g_walk
       logic [2:0] table_accessed;
       logic s1_dirtied;
       logic s2_dirtied;
@@ -319,17 +320,80 @@ module lgn_ptw_formal
         end
       end
 
-      c_walk_24_reads :
-      cover property (@(posedge clk_i) initialized && retire[i] && !slots[i].fault &&
-          slots[i].key.mode == MODE_NESTED && slots[i].key.s1_fmt == S1_SV48 &&
-          slots[i].key.s2_fmt == S2_SV48X4 && int'(reads[i]) == int'(WALK_MAX_READS) &&
-          table_accessed == 3'd4 && s1_dirtied && s2_dirtied && !restarted);
+      assign full_walk[i] = retire[i] && !slots[i].fault && slots[i].key.mode == MODE_NESTED &&
+          slots[i].key.s1_fmt == S1_SV48 && slots[i].key.s2_fmt == S2_SV48X4 &&
+          int'(reads[i]) == int'(WALK_MAX_READS) && table_accessed == 3'd4 && s1_dirtied &&
+          s2_dirtied && !restarted;
+    end else begin : g_no_cover
+      assign full_walk[i] = 1'b0;
     end
   end
 
-  // the cover's environment answers at once and sends no invalidation
+  if (COVER) begin : g_cover
+    c_walk_24_reads :
+    cover property (@(posedge clk_i) initialized && full_walk != '0);
+  end
+
+  // the cover's memory holds a pointer to guest page 1 above level 0 and a leaf without A and D at
+  // level 0, at both stages, and every AtomicCompare finds its compare value
+  function automatic pte_t cover_pte(input walk_slot_t slot);
+    pte_t pte;
+    logic [LEVEL_W-1:0] level;
+    level = (slot.state == WS_S2_READ_WAIT) ? slot.s2_level : slot.s1_level;
+    pte = '0;
+    pte.v = 1'b1;
+    pte.ppn = 1;
+    if (level == '0) begin
+      pte.r = 1'b1;
+      pte.w = 1'b1;
+      pte.u = 1'b1;
+    end
+    return pte;
+  endfunction
+
+  // the cover's environment sends one nested Sv48x4 write walk right after reset, takes every
+  // request at once, answers it in the next cycle without an error, misses in the walk cache and
+  // sends no invalidation, so the solver has only the path through the walker to find
   if (COVER) begin : g_cover_env
-    assume property (@(posedge clk_i) rd_ready_i && wr_ready_i && rsp_ready_i && !inval_valid_i);
+    logic pushed_once;
+    walk_req_t walk;
+    pte_t table_entry;
+    logic [MEM_DATA_W-1:0] compare;
+
+    always_comb begin
+      walk = '0;
+      walk.ctx.mode = MODE_NESTED;
+      walk.ctx.s1_fmt = S1_SV48;
+      walk.ctx.s2_fmt = S2_SV48X4;
+      walk.ctx.ade = 1'b1;
+      walk.ctx.s1_root = PPN_W'(2);
+      walk.ctx.s2_root = PPN_W'(4);
+      walk.req.req.vpn = VPN_W'(3);
+      walk.req.req.access.write = 1'b1;
+    end
+
+    assign table_entry = cover_pte(slots[rd_rsp_tag_i[$clog2(SLOTS)-1:0]]);
+    assign compare = slots[wr_rsp_tag_i[$clog2(SLOTS)-1:0]].update_compare;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        pushed_once <= 1'b0;
+      end else if (walk_valid_i) begin
+        pushed_once <= 1'b1;
+      end
+    end
+
+    assume property (@(posedge clk_i) !initialized || rst_ni);
+    assume property (@(posedge clk_i) walk_valid_i == (initialized && rst_ni && !pushed_once));
+    assume property (@(posedge clk_i) !walk_valid_i || walk_i == walk);
+    assume property (@(posedge clk_i) !watch_i && rd_ready_i && wr_ready_i && rsp_ready_i &&
+        !inval_valid_i);
+    assume property (@(posedge clk_i) !result_hit_i && !result_page_hit_i && !rd_rsp_err_i &&
+        !wr_rsp_err_i);
+    assume property (@(posedge clk_i) rd_rsp_valid_i == (read_owed != '0) &&
+        result_valid_i == (lookup_owed != '0) && wr_rsp_valid_i == (update_owed != '0));
+    assume property (@(posedge clk_i) !rd_rsp_valid_i || rd_rsp_data_i == table_entry);
+    assume property (@(posedge clk_i) !wr_rsp_valid_i || wr_rsp_data_i == compare);
   end
 
   // copies of the slot arrays, indexed by the watched slot below

@@ -7,13 +7,13 @@ reads_cover
 [options]
 ~reads_cover: mode prove
 reads_cover: mode cover
-reads_cover: depth 160
-reads_cover: skip 150
+reads_cover: depth 155
+reads_cover: skip 140
 timeout 2400
 
 [engines]
 ~reads_cover: abc pdr
-reads_cover: smtbmc boolector
+reads_cover: smtbmc yices
 
 [script]
 steps: read_slang --top lgn_ptw_formal -G SLOTS=2 -G QUEUE_DEPTH=2 -G STEP_FREE=0 lgn_pkg.sv lgn_ptw_pkg.sv lgn_stream_if.sv lgn_flow_if.sv lgn_mem_rd_if.sv lgn_mem_wr_if.sv lgn_perf_if.sv lgn_sync_status_if.sv lgn_wc_if.sv lgn_sram_sp.sv lgn_rr_arb.sv lgn_ptw_queue.sv lgn_ptw_step.sv lgn_ptw_respond.sv lgn_ptw.sv lgn_ptw_formal.sv
