@@ -101,7 +101,7 @@ limits of the customer's requirements.
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
-| Formal proofs | 47 tasks of 14 harnesses, all pass: 44 proofs, every one unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, per-pass read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 3 cover tasks that reach the cases the TBU order, TBU epoch and main-TLB proofs are about | every proof decided, every cover reached | `make formal` |
+| Formal proofs | 48 tasks of 14 harnesses, all pass: 44 proofs, every one unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, whole-walk read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | two runs of the final RTL: 606,103 cells, area 97,533 um2, worst setup slack 70.3 ps with no failing endpoint (default seed); 605,845 cells, worst setup slack -9.6 ps on 2 endpoints in the TBU order table (`SYNTH_SEED=1`) | no negative slack | `make synth` |
 | Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 242.9 ps at WC and hold 17.6 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,028, 38,081 and 39,221 cells); the TBU, context cache, main TLB, walker, command queue and register block were laid out again after this round's changes | every net routed, no DRC, no negative slack | `make pnr` |
@@ -121,13 +121,15 @@ and feature not yet built, a line and a reason each.
 | Full-design synthesis misses 2.6 ns at the slow corner by 9.6 ps in one of two runs of the final RTL (`make synth` with `SYNTH_SEED=1`; the default seed meets it with 70.3 ps to spare) | 2 endpoints in two TBUs, from the order table's staged write index into the downstream copy of the address fields; synthesis results move by up to about 150 ps between runs of nearly the same logic, and this round's two attempts (the prefetch page registered before its add, then built as a prefix tree) took the default run from -56.2 ps to +70.3 ps |
 | The physical page of a downstream address does not come from a flop in the first cycle of a micro-TLB hit | it is read from the micro-TLB by the entry index registered at the handshake, which the timing rework needed; the specification states the exception |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
-| The walker's layout size is less than 800 cells under the 40,000-cell limit (39,221 cells, `make pnr`), and the main TLB's is 38,081 | a small growth takes the unit past the limit, and then the next size down of its wrapper is needed |
+| The main TLB's layout size is 38,081 cells, close to the 40,000-cell limit | a small growth takes the unit past the limit, and then the next size down of its wrapper is needed |
+| The walker has not been laid out again since its accessed/dirty rework | its synthesis at the layout sizes gives 33,900 cells (`make pnr PNR_UNIT=lgn_ptw PNR_MAX_CELLS=1`), against 39,221 in the last layout |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 | The gate-level check (`make gatesim`) is outside CI | one top-level test (`BypassAndFaultAll`) on the synthesized netlist of the final RTL (default seed) and the reset from unknown state passed, in about 33 minutes on a loaded machine |
 | No main-TLB lookup returns an entry that an invalidation covered is proved unbounded only at two sets, with page numbers, VMIDs and ASIDs from a reduced set (`make formal`, task `gone`) | with every value free, `gone_array` took 889 s and `gone_queues` ran past 900 s; simulation asserts the property and its helper invariants at every size |
 | The TBU order proof covers a downstream slave that takes W beats behind their AW, with single-beat write bursts | these are limits of the proof's slave model, not AXI rules, and nothing asserts them; the AXI rules the proof assumes are asserted on every TBU's downstream port in simulation |
 | Some helper invariants of the TBU order and epoch proofs are proved only and not run in simulation | they name the proof's slave model or its watched transaction, which simulation does not have; the invariants on the transaction table, the epoch counts and the per-ID counts run in every simulation that contains a TBU |
-| A walk that sets A or D bits may issue more than 24 reads in all | the specification bounds each pass of a walk to 24 reads, and the proof holds for every pass; a walk is restarted after a failed AtomicCompare as often as the compare fails, and, by reasoning and not proof, a walk without restarts can issue up to 44 reads |
+| The D that a nested walk sets on the stage-2 leaf of its stage-1 leaf's table page stays when the stage-1 leaf's own AtomicCompare then fails and the re-read leaf needs no update | the table page's D is set first because the leaf's update is a write at stage 2; the case needs a software write to the stage-1 leaf between the two compares, and the specification states it |
+| A walk is restarted after a failed AtomicCompare as often as the compare fails, and its 24 reads are counted again from each restart | software changed the PTE, so the block does not bound the restarts; a walk without a failed compare issues at most 24 reads, which the proof shows |
 | The context-stage bound on port requests is proved for a port request that finds a free context miss-buffer entry | the entries equal the credits, so the specification states that a waiting request always finds one; this is not proved at the top level |
 | `top_cmd_storm` also passes on a design without the context-stage bound | the command queue reads at most four commands at a time, so a storm reaches about 0.09 commands a cycle and rarely holds a port request back; the bound is shown by the context-cache unit tests and proof |
 | Predictor updates wait while fills of other contexts arrive in consecutive cycles, and with two waiting the main TLB takes no second probe or new operation | the design sets no bound on that wait; the walker's fill rate limits it in practice, which was not measured |
