@@ -1525,10 +1525,12 @@ ends there without reads and update 1 is not made. Else it reads the
 leaf, starting below the deepest stage-2 non-leaf entry that the walk
 cache holds. The table-page array saved the reads of one table-page
 translation, and this translation takes their place, so the walk stays
-within its bound. Update 1 sets D
-only on a leaf read in the same walk that maps the stage-1 leaf's own
-table page, and only when update 2 is to write that page, so D stays
-exact.
+within its bound.
+
+Update 1 sets D only on a leaf read in the same walk that maps the
+stage-1 leaf's own table page, and only when update 2 is to write that
+page. Update 2 follows at once, so D is set for a write that the walk
+makes, apart from the restart case below.
 
 The stage-2 leaf of the stage-1 leaf's table page must allow a write
 (W=1 and U=1) when the stage-1 leaf needs an update. This check follows
