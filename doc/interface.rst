@@ -1571,6 +1571,9 @@ from it as from a first read:
    * - Update 3
      - The stage-2 leaf of the final GPA is read again.
 
+A stage-2 translation may start below a stage-2 non-leaf entry that the
+same walk has already read on the way to its GPA, before or after a
+restart, so it can take fewer reads than an uncached translation.
 Updates that succeeded before the failure stay. Note that when update 2
 fails and the re-read stage-1 leaf no longer needs an update, the D set
 by update 1 stays although the walk writes nothing to that table page.
