@@ -4,8 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and who worked concrete cases through it.
 DR1 to DR12 come from that review. DR13 to DR17 come from a second
-review of the fixed plan. DR18 was found in the built design, and its
-fix changed the plan's priority at the context stage. Every finding
+review of the fixed plan. DR18 to DR20 were found in the built design.
+The fix of DR18 changed the plan's priority at the context stage, that
+of DR19 the order of accessed and dirty updates in a walk, and that of
+DR20 the main TLB's update port. Every finding
 below was confirmed and fixed in the plan, and each row names the test
 or run that covers it.
 
@@ -201,7 +203,8 @@ or run that covers it.
      - QACTIVE is the combinational OR of the upstream ARVALID and
        AWVALID inputs, ``apb_psel`` and a registered busy flag, a stated
        exception to the rule that outputs come from flops.
-     - ``top_power`` QuiesceWithWalksAndSync (QACTIVE while stopped)
+     - ``top_power`` QuiesceWithWalksAndSync (QACTIVE while stopped),
+       ``top_quiesce`` QactiveWhileStopped (CQ_TAIL write while stopped)
    * - DR18
      - Software issues invalidations back to back while a master
        streams. Commands and context replays always go ahead of new
@@ -214,6 +217,38 @@ or run that covers it.
      - ``ctx_cache_unit`` (``test_cmd_stream``, ``test_replay_stream``),
        ``top_cmd_storm``, ``make formal`` ``ctx_cache`` wait tasks
        (``a_req_wait``, ``a_cmd_wait``)
+   * - DR19
+     - A nested Sv48x4 write walk with ADE=1 meets tables whose leaves
+       all lack A and D. Each update of a table page's stage-2 leaf, and
+       the D of the stage-1 leaf's table page, translates that page at
+       stage 2 again, so the walk issues up to 44 reads against the
+       requirements' 24.
+     - missed requirement
+     - A table page's stage-2 leaf gets its A before the stage-1 table
+       read, and the walk keeps the leaf of its last table page for the
+       D that the stage-1 leaf's update needs. A page is translated again
+       only when the table-page array gave it, within the reads that the
+       array saved. A walk issues at most 24 reads from its start or its
+       last restart.
+     - ``ptw_unit`` (``test_full_walk``), ``top_ad`` and
+       ``top_ad_reduced`` (NestedCleanWalks, NestedCompareRestarts,
+       NestedWarmTablePage, NestedFaultAfterEarlyAccess), ``ptw_ind``
+       (``test_nested_updates``), ``make formal`` ``ptw`` reads
+       (``a_read_bound``) and the cover task ``reads_cover``
+   * - DR20
+     - Fills of other contexts reach the main TLB in consecutive cycles
+       while second-probe hits wait to move their context's size
+       predictor. The updates wait for as long as the fills last, and
+       with two waiting no second probe or new operation enters the
+       stage.
+     - hang
+     - The update port carries a sticky lane and a predictor lane, so
+       every update is on the port in the cycle after its event, with no
+       queue and no hold-back of second probes.
+     - ``main_tlb_unit`` (``test_updates_beside_fills``),
+       ``ctx_cache_unit`` (``test_predictor``), ``main_tlb_ind`` phase
+       ``fill runs``, ``make formal`` ``main_tlb`` update
+       (``a_update_sticky``, ``a_update_predictor``, ``a_update_valid``)
    * - M1
      - A read faults in stall mode while the router is busy, so its stall
        response waits. Software sees the record and writes the RESUME
