@@ -115,6 +115,9 @@ module lgn_tbu_order
   logic [1:0] late_fast_q;
   logic late_epoch_q;
   logic [TBL_IDX_W-1:0] staged_index_q[2];
+  // the staged index again as one bit an entry, so that no index compare lies ahead of the issue
+  // choice and the downstream address
+  vec_t staged_entry_q[2];
   ax_t staged_ax_q[2];
   ax_t [TBL_DEPTH-1:0] ax_q;
   ax_t [TBL_DEPTH-1:0] ax_view;
@@ -135,7 +138,7 @@ module lgn_tbu_order
     for (int i = 0; i < TBL_DEPTH; i++) begin
       fast_late[i] = 1'b0;
       for (int ch = 0; ch < 2; ch++) begin
-        fast_late[i] |= late_fast_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i));
+        fast_late[i] |= late_fast_q[ch] && staged_entry_q[ch][i];
       end
     end
   end
@@ -266,7 +269,7 @@ module lgn_tbu_order
         logic id_same;
         id_same = (ax_q[i].attr.id == new_ax_i[ch].attr.id);
         for (int k = 0; k < 2; k++) begin
-          if (staged_q[k] && (staged_index_q[k] == TBL_IDX_W'(i))) begin
+          if (staged_q[k] && staged_entry_q[k][i]) begin
             id_same = staged_same[k];
           end
         end
@@ -350,7 +353,7 @@ module lgn_tbu_order
       logic staged;
       staged = 1'b0;
       for (int ch = 0; ch < 2; ch++) begin
-        staged = staged || (staged_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i)));
+        staged = staged || (staged_q[ch] && staged_entry_q[ch][i]);
       end
       r_done[i] = dn_r_last_i && issued[i] && !write_q[i] && (ax_q[i].attr.id == dn_r_id_i) &&
           (dep_id_q[i] == '0) && !staged;
@@ -515,7 +518,7 @@ module lgn_tbu_order
         // it before the compare.
         OS_NEW: begin
           for (int ch = 0; ch < 2; ch++) begin
-            if (late_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i))) begin
+            if (late_q[ch] && staged_entry_q[ch][i]) begin
               state_d[i] = late_state[ch];
             end
           end
@@ -598,7 +601,7 @@ module lgn_tbu_order
           owner_q[i] <= !lookup_match_i;
         end
         for (int ch = 0; ch < 2; ch++) begin
-          if (late_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i)) && !late_hit_i[ch]) begin
+          if (late_q[ch] && staged_entry_q[ch][i] && !late_hit_i[ch]) begin
             slot_q[i]  <= SLOT_W'(late_match_i[ch] ? late_match_slot_i[ch] : late_gnt_slot_i[ch]);
             owner_q[i] <= !late_match_i[ch];
           end
@@ -671,6 +674,9 @@ module lgn_tbu_order
     late_epoch_q <= current_epoch_q;
     for (int ch = 0; ch < 2; ch++) begin
       staged_index_q[ch] <= new_index_o[ch];
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        staged_entry_q[ch][i] <= (new_index_o[ch] == TBL_IDX_W'(i));
+      end
       staged_ax_q[ch]    <= new_ax_i[ch];
     end
   end
@@ -679,7 +685,7 @@ module lgn_tbu_order
     for (int i = 0; i < TBL_DEPTH; i++) begin
       ax_view[i] = ax_q[i];
       for (int ch = 0; ch < 2; ch++) begin
-        if (staged_q[ch] && (staged_index_q[ch] == TBL_IDX_W'(i))) begin
+        if (staged_q[ch] && staged_entry_q[ch][i]) begin
           ax_view[i] = staged_ax_q[ch];
         end
       end
