@@ -114,17 +114,45 @@ module lgn_ctx_cache
 
   assign stage_ready = !out_valid || op_out.ready;
 
-  lgn_rr_arb #(
-      .N(CTX_MB_DEPTH)
-  ) u_replay_arb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .request_i    (mb_ready),
-      .advance_i    (take_replay),
-      .grant_o      (replay_grant),
-      .grant_index_o(replay_idx),
-      .grant_valid_o(replay_any)
-  );
+  // Replays take turns from above the last one. The entries above it are kept as a mask in flops
+  // rather than compared with its index, because the grant leads the replayed request into the
+  // lookup and the output operation in the same cycle.
+  logic [CTX_MB_DEPTH-1:0] replay_above_q;
+  logic [CTX_MB_DEPTH-1:0] replay_masked;
+
+  function automatic logic [CTX_MB_DEPTH-1:0] above_first(input logic [CTX_MB_DEPTH-1:0] bits);
+    logic [CTX_MB_DEPTH-1:0] above;
+    above = bits << 1;
+    for (int shift = 1; shift < CTX_MB_DEPTH; shift = shift * 2) begin
+      above = above | (above << shift);
+    end
+    return above;
+  endfunction
+
+  assign replay_masked = mb_ready & replay_above_q;
+  assign replay_any = |mb_ready;
+
+  always_comb begin
+    if (|replay_masked) begin
+      replay_grant = replay_masked & ~above_first(replay_masked);
+    end else begin
+      replay_grant = mb_ready & ~above_first(mb_ready);
+    end
+    replay_idx = '0;
+    for (int i = 0; i < CTX_MB_DEPTH; i++) begin
+      if (replay_grant[i]) begin
+        replay_idx = replay_idx | MB_W'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      replay_above_q <= '0;
+    end else if (take_replay && replay_any) begin
+      replay_above_q <= above_first(replay_grant);
+    end
+  end
 
   // a pin request may park, so it needs a free miss-buffer entry like a new request; the
   // source is chosen without op_out.ready, which only enables the updates and may come late
