@@ -473,6 +473,11 @@ module lgn_tbu_epoch_formal
         (!(u_order.late_q[0] && u_order.late_q[1]) ||
          u_order.staged_index_q[0] != u_order.staged_index_q[1]);
     for (int ch = 0; ch < 2; ch++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.staged_entry_q[ch][i] != (u_order.staged_index_q[ch] == IDX_W'(i))) begin
+          inv_entries = 1'b0;
+        end
+      end
       if (u_order.late_q[ch]) begin
         inv_entries = inv_entries && valid[u_order.staged_index_q[ch]] &&
             state[u_order.staged_index_q[ch]] == STATE_NEW &&

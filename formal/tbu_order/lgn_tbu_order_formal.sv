@@ -648,6 +648,9 @@ module lgn_tbu_order_formal
         !(u_order.staged_q[0] && u_order.staged_q[1] &&
           (u_order.staged_index_q[0] == u_order.staged_index_q[1])));
     for (int ch = 0; ch < 2; ch++) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        inv_state[0] &= u_order.staged_entry_q[ch][i] == (u_order.staged_index_q[ch] == IDX_W'(i));
+      end
       if (u_order.staged_q[ch]) begin
         inv_state[1] &= tbl_valid[u_order.staged_index_q[ch]] &&
             (tbl_write[u_order.staged_index_q[ch]] == ch[0]) &&
