@@ -74,13 +74,15 @@ module lgn_main_tlb_fill_queue
   assign pin_room = (count_o <= COUNT_W'(TLB_FILLQ_DEPTH)) || pop_i;
   assign push = arrive_i && (room || (pin_fill && pin_room));
 
-  // two spare slots: the PIN's entry, and a push in the cycle of a pop at that level, which the
-  // common FIFO refuses while it is full
+  // Two spare slots: the PIN's entry, and a push in the cycle of a pop at that level, which the
+  // common FIFO refuses while it is full. The head leaves a flop, because its set selects the
+  // array's state rows for the victim choice in the cycle of the write.
   logic unused_full;
 
   lgn_fifo #(
-      .DEPTH(TLB_FILLQ_DEPTH + 2),
-      .T    (T)
+      .DEPTH          (TLB_FILLQ_DEPTH + 2),
+      .T              (T),
+      .REGISTERED_HEAD(1'b1)
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
