@@ -347,7 +347,10 @@ module lgn_main_tlb_formal
     fill_queue_ok = 1'b1;
     fill_queue_home_ok = u_dut.u_fill_queue.u_fifo.count <= FILL_SLOTS &&
         u_dut.u_fill_queue.u_fifo.write_ptr ==
-        FILL_PTR_W'(u_dut.u_fill_queue.u_fifo.read_ptr + u_dut.u_fill_queue.u_fifo.count);
+        FILL_PTR_W'(u_dut.u_fill_queue.u_fifo.read_ptr + u_dut.u_fill_queue.u_fifo.count) &&
+        (u_dut.u_fill_queue.u_fifo.count == '0 ||
+         u_dut.u_fill_queue.u_fifo.g_head_reg.head_q ==
+         u_dut.u_fill_queue.u_fifo.read_rows[u_dut.u_fill_queue.u_fifo.read_ptr]);
     for (int i = 0; i < FILL_SLOTS; i++) begin
       if (FILL_PTR_W'(FILL_PTR_W'(i) - u_dut.u_fill_queue.u_fifo.read_ptr) <
           u_dut.u_fill_queue.u_fifo.count) begin
