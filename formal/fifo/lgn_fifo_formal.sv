@@ -1,5 +1,6 @@
 module lgn_fifo_formal #(
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 4,
+    parameter bit REGISTERED_HEAD = 1'b0
 ) (
     input logic       clk_i,
     input logic       rst_ni,
@@ -18,8 +19,9 @@ module lgn_fifo_formal #(
   logic [COUNT_W-1:0] count;
 
   lgn_fifo #(
-      .DEPTH(DEPTH),
-      .T    (logic [7:0])
+      .DEPTH          (DEPTH),
+      .T              (logic [7:0]),
+      .REGISTERED_HEAD(REGISTERED_HEAD)
   ) u_dut (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
