@@ -226,7 +226,10 @@ unless the request is stale.
 The superpage array is compared in parallel with the first probe.
 
 Lookups and second probes take the SRAMs before fills. Fills are blind
-writes of one way held in a queue of eight. A fill is forced into the
+writes of one way held in a queue of eight. The head of the queue is
+kept in a register, read a cycle ahead, because the set of the fill
+selects the set's valid, pinned and PLRU bits for the victim choice in
+the cycle of the write. A fill is forced into the
 SRAM when one queue entry is left, and a scan step that is due wins over
 a forced fill, so a scan gets at least one cycle in four. A lookup that
 misses while a fill of its page is still queued can create a duplicate,
