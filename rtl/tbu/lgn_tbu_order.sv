@@ -674,10 +674,10 @@ module lgn_tbu_order
     late_epoch_q <= current_epoch_q;
     for (int ch = 0; ch < 2; ch++) begin
       staged_index_q[ch] <= new_index_o[ch];
+      staged_ax_q[ch]    <= new_ax_i[ch];
       for (int i = 0; i < TBL_DEPTH; i++) begin
         staged_entry_q[ch][i] <= (new_index_o[ch] == TBL_IDX_W'(i));
       end
-      staged_ax_q[ch]    <= new_ax_i[ch];
     end
   end
 
