@@ -101,9 +101,9 @@ limits of the customer's requirements.
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
-| Formal proofs | 47 tasks of 14 harnesses, all pass: 44 proofs, every one unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, per-pass read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 3 cover tasks that reach the cases the TBU order, TBU epoch and main-TLB proofs are about | every proof decided, every cover reached | `make formal` |
+| Formal proofs | 49 tasks of 14 harnesses, all pass: 46 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, per-pass read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 3 cover tasks that reach the cases the TBU order, TBU epoch and main-TLB proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | two runs of the final RTL: 606,103 cells, area 97,533 um2, worst setup slack 70.3 ps with no failing endpoint (default seed); 605,845 cells, worst setup slack -9.6 ps on 2 endpoints in the TBU order table (`SYNTH_SEED=1`) | no negative slack | `make synth` |
+| Full-design synthesis at the slow corner, 2.6 ns | three runs of the final RTL: 606,571 cells, area 97,721 um2, worst setup slack 106.5 ps (default seed); 605,067 cells, 29.1 ps (`SYNTH_SEED=1`); 606,027 cells, -7.0 ps on 2 endpoints in one TBU's issue path (`SYNTH_SEED=2`) | no negative slack | `make synth` |
 | Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 242.9 ps at WC and hold 17.6 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,028, 38,081 and 39,221 cells); the TBU, context cache, main TLB, walker, command queue and register block were laid out again after this round's changes | every net routed, no DRC, no negative slack | `make pnr` |
 
 The idle figure counts cycles in which every gated enable is off, which is
@@ -118,7 +118,8 @@ and feature not yet built, a line and a reason each.
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis misses 2.6 ns at the slow corner by 9.6 ps in one of two runs of the final RTL (`make synth` with `SYNTH_SEED=1`; the default seed meets it with 70.3 ps to spare) | 2 endpoints in two TBUs, from the order table's staged write index into the downstream copy of the address fields; synthesis results move by up to about 150 ps between runs of nearly the same logic, and this round's two attempts (the prefetch page registered before its add, then built as a prefix tree) took the default run from -56.2 ps to +70.3 ps |
+| Full-design synthesis misses 2.6 ns at the slow corner by 7.0 ps in one of three runs of the final RTL (`make synth` with `SYNTH_SEED=2`; the default seed and `SYNTH_SEED=1` meet it with 106.5 ps and 29.1 ps to spare) | 2 endpoints in one TBU, from the order table's flag of an entry loaded at its handshake, through every entry's issued flag and eligibility and the issue arbiter, into the downstream copy of the address fields; synthesis results move by up to about 150 ps between runs of nearly the same logic, and a second attempt on this path (the loaded entries kept as a vector of flops) took that run to -29.4 ps |
+| The layout rows of `lgn_tbu`, `lgn_ctx_cache` and `lgn_main_tlb` (`make pnr`) predate this round's timing changes in the TBU order table, the context cache's replay turn and the main TLB's fill-queue head | these units were not laid out again or checked for equivalence after the changes |
 | The physical page of a downstream address does not come from a flop in the first cycle of a micro-TLB hit | it is read from the micro-TLB by the entry index registered at the handshake, which the timing rework needed; the specification states the exception |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
 | The walker's layout size is less than 800 cells under the 40,000-cell limit (39,221 cells, `make pnr`), and the main TLB's is 38,081 | a small growth takes the unit past the limit, and then the next size down of its wrapper is needed |
