@@ -48,6 +48,7 @@ bind lgn_tbu lgn_tbu_formal_chk #(
     .late_pending    (u_order.late_q),
     .staged          (u_order.staged_q),
     .late_index      (u_order.staged_index_q),
+    .late_entry      (u_order.staged_entry_q),
     .late_fast       (u_order.late_fast_q),
     .late_epoch      (u_order.late_epoch_q),
     .dn_load         (dn_load),

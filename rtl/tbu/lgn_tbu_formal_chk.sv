@@ -64,6 +64,7 @@ module lgn_tbu_formal_chk
     input logic [            1:0]                late_pending,
     input logic [            1:0]                staged,
     input logic [  TBL_IDX_W-1:0]                late_index   [2],
+    input logic [  TBL_DEPTH-1:0]                late_entry   [2],
     input logic [            1:0]                late_fast,
     input logic                                  late_epoch,
     input logic [            1:0]                dn_load,
@@ -556,6 +557,21 @@ module lgn_tbu_formal_chk
   a_inv_entries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_entries)
   else $error("lgn_tbu: table state, staged entry or lookup grant out of step");
+
+  // the one-hot copy of each staged index
+  logic inv_late_entry;
+  always_comb begin
+    inv_late_entry = 1'b1;
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        inv_late_entry &= late_entry[ch][i] == (late_index[ch] == TBL_IDX_W'(i));
+      end
+    end
+  end
+
+  a_late_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inv_late_entry)
+  else $error("lgn_tbu: one-hot staged entry differs from the staged index");
 
   // the older entries of each valid entry's channel and ID form a strict total order, with a staged
   // entry youngest
