@@ -1258,10 +1258,12 @@ module lgn_ptw_ind_tb;
     s2_map(7, gpa, 0, 44'h5_2000, clean_s2);
     s2_map(7, gpa + 64'h1000, 0, 44'h5_2001, clean_s2);
     s2_map(7, moved_gpa, 0, 44'h5_2002, clean_s2);
+    // set the flags of the table pages' stage-2 leaves here, because s1_table_page picks them by
+    // allocation order and a read-only leaf table page would make this write fault
     table_page = 44'(ctxs[7].s1_root);
     for (int lvl = 3; lvl >= 0; lvl--) begin
       table_leaf[3-lvl] = s2_leaf_addr(7, {8'h0, table_page, 12'h0});
-      mem_write(table_leaf[3-lvl], mem_read(table_leaf[3-lvl]) & ~(PTE_A | PTE_D));
+      mem_write(table_leaf[3-lvl], make_pte(pte_ppn(mem_read(table_leaf[3-lvl])), clean_s2));
       s1_entry[3-lvl] = s1_table_addr(7, table_page, int'((va >> level_shift(lvl)) & 511));
       table_page = pte_ppn(mem_read(s1_entry[3-lvl]));
     end
@@ -1331,6 +1333,48 @@ module lgn_ptw_ind_tb;
       fail($sformatf("moved stage-1 leaf after the walk: %h", mem_read(s1_entry[3])));
     if ((mem_read(final_leaf) & (PTE_A | PTE_D)) != PTE_A)
       fail($sformatf("stage-2 leaf of the new GPA after a read: %h", mem_read(final_leaf)));
+
+    // read-only leaf table page: A on its stage-2 leaf, the stage-1 leaf read, then the fault
+    begin
+      logic [63:0] fault_va = va + 64'h20_0000;
+      logic [PA_W-1:0] fault_leaf;
+      logic [PA_W-1:0] fault_entry;
+      s1_map(7, fault_va, 0, 44'(gpa >> 12) + 3, clean_s1);
+      s2_map(7, gpa + 64'h3000, 0, 44'h5_2003, clean_s2);
+      table_page = 44'(ctxs[7].s1_root);
+      for (int lvl = 3; lvl > 0; lvl--)
+      table_page = pte_ppn(
+          mem_read(s1_table_addr(7, table_page, int'((fault_va >> level_shift(lvl)) & 511))));
+      fault_leaf  = s2_leaf_addr(7, {8'h0, table_page, 12'h0});
+      fault_entry = s1_table_addr(7, table_page, int'((fault_va >> level_shift(0)) & 511));
+      mem_write(fault_leaf, make_pte(pte_ppn(mem_read(fault_leaf)), clean_s2 & ~PTE_W));
+      inval_queue.push_back(make_inval(INV_ALL, 0));
+      single("nested write to a read-only table page", make_req(7, fault_va, 1, 0, 0, 2, 2), index,
+             reads);
+      $display("walker: nested write to a read-only table page made %0d reads:%s", reads,
+               event_text());
+      if (index < requests.size() && (requests[index].want.cause != CAUSE_GUEST_PAGE_FAULT ||
+                                       !requests[index].want.s1_table ||
+                                       requests[index].want.gppn != GPPN_W'(table_page)))
+        fail("test set-up: no guest-page fault on the leaf table page");
+      if (reads > WALK_MAX_READS)
+        fail($sformatf(
+             "read-only table page walk made %0d reads, at most %0d", reads, WALK_MAX_READS));
+      compares = 0;
+      foreach (mem_events[i]) if (mem_events[i].compare) compares++;
+      position = mem_events.size();
+      foreach (mem_events[i])
+      if (mem_events[i].compare && position == mem_events.size()) position = i;
+      if (compares != 1 || mem_events[position].addr != fault_leaf)
+        fail($sformatf(
+             "read-only table page: %0d AtomicCompares, one on %h expected", compares, fault_leaf));
+      else if (position + 2 != mem_events.size() || mem_events[position+1].addr != fault_entry)
+        fail("read-only table page: the walk did not end at the stage-1 leaf read after its A");
+      if ((mem_read(fault_leaf) & (PTE_A | PTE_D)) != PTE_A)
+        fail($sformatf("read-only table page stage-2 leaf %h", mem_read(fault_leaf)));
+      if (mem_read(fault_entry) != make_pte(44'(gpa >> 12) + 3, clean_s1))
+        fail($sformatf("stage-1 leaf changed by a faulting walk: %h", mem_read(fault_entry)));
+    end
     end_phase_checks("nested updates");
   endtask
 
