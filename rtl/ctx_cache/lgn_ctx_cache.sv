@@ -390,8 +390,10 @@ module lgn_ctx_cache
     end
   end
 
+  // out_op loads with every step of the stage, so the lookup result stays off the enable of
+  // the wide register; out_valid says whether it holds an operation
   always_ff @(posedge clk_i) begin
-    if (stage_ready && stage_emit) begin
+    if (stage_ready) begin
       out_op <= stage_op;
     end
   end
@@ -511,6 +513,7 @@ module lgn_ctx_cache
 
   // miss buffer state
   for (genvar i = 0; i < CTX_MB_DEPTH; i++) begin : g_mb
+    logic may_park;
     logic parks_here;
     logic leaves;
     logic same_did;
@@ -518,7 +521,8 @@ module lgn_ctx_cache
     logic start_key;
     logic starts_here;
 
-    assign parks_here = park && (park_idx == MB_W'(i));
+    assign may_park = stage_valid && (park_idx == MB_W'(i));
+    assign parks_here = may_park && stage_miss;
     assign leaves = take_replay && replay_grant[i];
     assign same_did = mb_req[i].req.did == walk_did;
     assign same_key = same_did && (mb_req[i].req.pid == walk_pid);
@@ -558,8 +562,10 @@ module lgn_ctx_cache
       end
     end
 
+    // The payload is written whenever the request could park here, and only the state waits
+    // for the lookup. The entry is free or being replayed then, so nothing reads the payload.
     always_ff @(posedge clk_i) begin
-      if (parks_here) begin
+      if (may_park) begin
         mb_req[i] <= stage_req;
         mb_cause[i] <= walk_cause;
         mb_pide[i] <= walk_pide;
