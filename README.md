@@ -7,6 +7,9 @@ Software drives it through an APB4 register port and two rings in memory, a
 command queue and a fault queue. Every unit except the register block and
 the power controller runs on its own gated clock.
 
+This is release 1.0. The block reports it in its VERSION register (major 1,
+minor 0).
+
 ```
  s0..s3 AXI4 (128b, AxUSER = PID:DID) ──► TBU x4 ──────────────────► m0..m3 AXI4 (48b PA)
                                            │  ▲  requests / responses, markers
@@ -76,6 +79,7 @@ proofs 7.
 | `make model` | the rumur protocol models (outside CI; needs Debian's `rumur`) |
 | `make synth` | full-size synthesis and timing at the slow corner (outside CI) |
 | `make pnr` | place and route (outside CI) |
+| `make gatesim` | the synthesized netlist of `make synth` in the simulator: one top-level test and the reset from unknown state (outside CI) |
 
 The tools behind each step, their versions and their commands are in
 `tools/README.rst`; synthesis and layout settings are described in
@@ -98,6 +102,7 @@ limits of the customer's requirements.
 | Added latency of a main-TLB hit, four ports missing together | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
+| Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
