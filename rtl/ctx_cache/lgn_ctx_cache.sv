@@ -522,7 +522,7 @@ module lgn_ctx_cache
     logic starts_here;
 
     assign may_park = stage_valid && (park_idx == MB_W'(i));
-    assign parks_here = may_park && stage_miss;
+    assign parks_here = park && (park_idx == MB_W'(i));
     assign leaves = take_replay && replay_grant[i];
     assign same_did = mb_req[i].req.did == walk_did;
     assign same_key = same_did && (mb_req[i].req.pid == walk_pid);
