@@ -106,10 +106,10 @@ limits of the customer's requirements.
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
-| Formal proofs | 48 tasks of 14 harnesses, all pass: 44 proofs, every one unbounded (FIFO, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, whole-walk read bound and queue, context cache with the port-request wait, main-TLB pins, credits and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
+| Formal proofs | 51 tasks of 14 harnesses, all pass: 47 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, update port and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | two runs of the final RTL: 606,103 cells, area 97,533 um2, worst setup slack 70.3 ps with no failing endpoint (default seed); 605,845 cells, worst setup slack -9.6 ps on 2 endpoints in the TBU order table (`SYNTH_SEED=1`) | no negative slack | `make synth` |
-| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 242.9 ps at WC and hold 17.6 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,028, 38,081 and 39,221 cells); the TBU, context cache, main TLB, walker, command queue and register block were laid out again after this round's changes | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | three runs of the final RTL: 597,902 cells, area 96,553 um2, worst setup slack -64.5 ps on 52 or more endpoints in the main TLB and a TBU (default seed); -6.7 ps on 8 endpoints in a TBU (`SYNTH_SEED=1`); 120.3 ps with no failing endpoint (`SYNTH_SEED=2`) | no negative slack | `make synth` |
+| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 211.0 ps at WC and hold 17.1 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,009, 37,606 and 33,900 cells); every unit whose sources changed for release 1.0 was laid out again on its final RTL, and the power controller, request arbiter and walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
@@ -119,33 +119,58 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each.
+and feature not yet built, a line and a reason each. No test fails, and no
+data corruption or hang is known in release 1.0.
+
+Missed target
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis misses 2.6 ns at the slow corner by 9.6 ps in one of two runs of the final RTL (`make synth` with `SYNTH_SEED=1`; the default seed meets it with 70.3 ps to spare) | 2 endpoints in two TBUs, from the order table's staged write index into the downstream copy of the address fields; synthesis results move by up to about 150 ps between runs of nearly the same logic, and this round's two attempts (the prefetch page registered before its add, then built as a prefix tree) took the default run from -56.2 ps to +70.3 ps |
+| Full-design synthesis misses 2.6 ns at the slow corner in two of three runs of the final RTL: by 64.5 ps with the default seed and by 6.7 ps with `SYNTH_SEED=1`, while `SYNTH_SEED=2` meets it with 120.3 ps (`make synth`) | the failing paths move between the main TLB's fill-set decode, the TBU order table's issue select and the context cache's replay select from run to run; runs of the same logic move by up to about 150 ps, and a text of the same logic just before the final one gave -0.4 ps, 76.5 ps and 55.7 ps, the best figure of the release; each failing path had its attempts in this release (`syn/README.rst`), so the miss is listed |
+
+Limits by design, stated by the specification or the microarchitecture
+
+| Item | Reason |
+| --- | --- |
 | The physical page of a downstream address does not come from a flop in the first cycle of a micro-TLB hit | it is read from the micro-TLB by the entry index registered at the handshake, which the timing rework needed; the specification states the exception |
-| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
-| The main TLB's layout size is 38,081 cells, close to the 40,000-cell limit | a small growth takes the unit past the limit, and then the next size down of its wrapper is needed |
-| The walker has not been laid out again since its accessed/dirty rework | its synthesis at the layout sizes gives 33,900 cells (`make pnr PNR_UNIT=lgn_ptw PNR_MAX_CELLS=1`), against 39,221 in the last layout |
-| Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
-| The gate-level check (`make gatesim`) is outside CI | one top-level test (`BypassAndFaultAll`) on the synthesized netlist of the final RTL (default seed) and the reset from unknown state passed, in about 33 minutes on a loaded machine |
-| No main-TLB lookup returns an entry that an invalidation covered is proved unbounded only at two sets, with page numbers, VMIDs and ASIDs from a reduced set (`make formal`, task `gone`) | with every value free, `gone_array` took 889 s and `gone_queues` ran past 900 s; simulation asserts the property and its helper invariants at every size |
-| The TBU order proof covers a downstream slave that takes W beats behind their AW, with single-beat write bursts | these are limits of the proof's slave model, not AXI rules, and nothing asserts them; the AXI rules the proof assumes are asserted on every TBU's downstream port in simulation |
-| Some helper invariants of the TBU order and epoch proofs are proved only and not run in simulation | they name the proof's slave model or its watched transaction, which simulation does not have; the invariants on the transaction table, the epoch counts and the per-ID counts run in every simulation that contains a TBU |
-| The D that a nested walk sets on the stage-2 leaf of its stage-1 leaf's table page stays when the stage-1 leaf's own AtomicCompare then fails and the re-read leaf needs no update | the table page's D is set first because the leaf's update is a write at stage 2; the case needs a software write to the stage-1 leaf between the two compares, and the specification states it |
-| A walk is restarted after a failed AtomicCompare as often as the compare fails, and its 24 reads are counted again from each restart | software changed the PTE, so the block does not bound the restarts; a walk without a failed compare issues at most 24 reads, which the proof shows |
-| The context-stage bound on port requests is proved for a port request that finds a free context miss-buffer entry | the entries equal the credits, so the specification states that a waiting request always finds one; this is not proved at the top level |
-| `top_cmd_storm` also passes on a design without the context-stage bound | the command queue reads at most four commands at a time, so a storm reaches about 0.09 commands a cycle and rarely holds a port request back; the bound is shown by the context-cache unit tests and proof |
-| Predictor updates wait while fills of other contexts arrive in consecutive cycles, and with two waiting the main TLB takes no second probe or new operation | the design sets no bound on that wait; the walker's fill rate limits it in practice, which was not measured |
+| A walk is restarted after a failed AtomicCompare as often as the compare fails, and its 24 reads are counted again from each restart | software changed the PTE, so the block does not bound the restarts; a walk without a failed compare issues at most 24 reads, which the walker proof shows |
+| The D that a nested walk sets on the stage-2 leaf of its stage-1 leaf's table page stays when the stage-1 leaf's own AtomicCompare then fails and the re-read leaf needs no update | the table page's D is set first, because the leaf's update is a write at stage 2; the case needs a software write to the stage-1 leaf between the two compares |
+| Lookups and second probes wait while the main TLB's fill queue is at its forced level and fills keep arriving in most cycles | a forced fill takes the SRAMs in every cycle that is not a due scan step; fills come only from walks, so the eight walk slots and the memory latency of each walk limit such a run, which is reasoned and not measured at the top level |
 | Directory walks run one at a time | a burst of context misses for many devices waits about three memory reads per device; requests that hit are not blocked |
 | Context errors are not cached | every new request to a device whose context is faulty walks the directory again |
-| At most four requests share one walk | a fifth request to the same page starts its own walk or waits in the walker queue |
-| A main-TLB fill that finds the fill queue full is dropped (the specification's rule) | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
+| At most four requests share one walk | a fifth request with the same key starts its own walk or waits in the walker queue |
+| A main-TLB fill that finds the fill queue full is dropped | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
+
+Checks that the release runs outside CI
+
+| Item | Reason |
+| --- | --- |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth`, `make pnr` and `make gatesim` ran on this release's RTL (results above and in `syn/README.rst`), `make model-variants` ran for this release's design-review table, and `make model` was not run again because no protocol that it models changed |
+| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
+| Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
+
+Limits of the proofs, the reference model and the tests
+
+| Item | Reason |
+| --- | --- |
+| No main-TLB lookup returns an entry that an invalidation covered is proved unbounded only at two sets, with page numbers, VMIDs and ASIDs from a reduced set (`make formal`, task `gone`) | with every value free, `gone_array` took 889 s and `gone_queues` ran past 900 s; simulation asserts the property and its helper invariants at every size |
+| The TBU order proof covers a downstream slave that takes W beats behind their AW, with single-beat write bursts | these are limits of the proof's slave model, not AXI rules, and nothing asserts them; the AXI rules the proof assumes are asserted on every TBU's downstream port in simulation |
+| Some helper invariants of the TBU order and epoch proofs are proved only and not run in simulation | they name the proof's slave model or its watched transaction, which simulation does not have; the invariants on the transaction table, the staged entries, the epoch counts and the per-ID counts run in every simulation that contains a TBU |
+| The context-stage bound on port requests is proved for a port request that finds a free context miss-buffer entry | the entries equal the credits, so the specification states that a waiting request always finds one; this is not proved at the top level |
+| The walker's cover of a nested Sv48x4 walk of 24 reads with every A and D set (`make formal`, task `reads_cover`) is reached in a fixed environment | with free memory answers neither solver decided the cover's depth of 150 steps within 15 minutes; the bound itself is proved with every input free |
+| `top_cmd_storm` also passes on a design without the context-stage bound | the command queue reads at most four commands at a time, so a storm reaches about 0.09 commands a cycle and rarely holds a port request back; the bound is shown by the context-cache unit tests and proof |
+| The main-TLB unit testbench reads design state (the fill-queue level and the array's forced-fill and scan choice) to decide when an operation must not wait, and its predictor-lane model reads the compare stage's hit | the port checks of the independent main-TLB testbench take neither from the design and check the same update rules |
+| The independent walker testbench checks the 24-read bound only in its directed single walks | in its random traffic it cannot tell where one walk of a slot ends and the next begins; the walker proof and the top-level A/D tests cover the bound |
+| The reference model predicts the reads of a walk exactly only when every walk-cache lookup misses, and with more than one restart it can differ from the block in which stage-2 pointers a walk reuses | the specification lets a walk start below any stage-2 non-leaf entry it has read, and tests arrange table pages that share none |
 | The reference model predicts exact UTLB_HIT counts only for ports that use at most 32 pages | the specification gives no micro-TLB replacement rule |
 | The reference model's walker-read counts after a quiesce take a used entry as held only while at most 32 pages and 4 contexts have been used, and are not predicted with prefetch on | the specification lets any unpinned entry be evicted at any time, and prefetches walk pages of their own |
 | The model's quiesce prediction is told by the testbench how many commands were left at CQ_HEAD, whether the command there had been read, and whether an address was raised during the drain | the model runs commands at once and has no cycles |
 | The reference model slows down as table edits accumulate | its search for legal answers loops over pairs of table epochs; `top_cmd_storm` writes its ring as plain memory to avoid it |
 | The Spike cross-check covers stage-1 walks only | hardware A/D updating is not enabled on the hart, and its 56-bit physical addresses and memory map leave out PPN bits 53:46 and aligned 512 GiB leaves; the model's own tests cover these |
 | The cover point of an invalidate-mode quiesce clearing a pinned entry cannot tell the quiesce flush from an INVAL_ALL | both reach the main TLB in the same form; the directed quiesce test is what produces it |
-| Later work named by the requirements is not built | page-request interface, hardware dirty logging, MSI remapping, parity with scrub on the TLB arrays, debug translation port |
+
+Features not yet built
+
+| Item | Reason |
+| --- | --- |
+| Later work named by the requirements: page-request interface, hardware dirty logging, MSI remapping, parity with scrub on the TLB arrays, debug translation port | they follow release 1.0, one feature at a time |
