@@ -64,9 +64,10 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 ## Running
 
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
-installs the Debian and Python packages that the checks use and runs it; on
-eight cores it took about 32 minutes, of which coverage takes 18 and the
-proofs 7.
+installs the Debian and Python packages that the checks use and runs it. On
+a clean clone of release 1.0, on eight cores shared with synthesis and
+gate-level runs, it took 45 minutes, of which coverage took 27 and the
+proofs 7. The run before this release, on an otherwise idle machine, took 32.
 
 | Target | What it does |
 | --- | --- |
@@ -105,7 +106,7 @@ limits of the customer's requirements.
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
-| RTL line and branch coverage | 99.6% of lines (3,397 of 3,412), 99.3% of branches (976 of 983); all 15 cover points hit | 90% each, every cover point | `make coverage` |
+| RTL line and branch coverage | 99.6% of lines (3,421 of 3,434), 99.3% of branches (970 of 977); all 16 cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 51 tasks of 14 harnesses, all pass: 47 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, update port and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | three runs of the final RTL: 597,902 cells, area 96,553 um2, worst setup slack -64.5 ps on 52 or more endpoints in the main TLB and a TBU (default seed); -6.7 ps on 8 endpoints in a TBU (`SYNTH_SEED=1`); 120.3 ps with no failing endpoint (`SYNTH_SEED=2`) | no negative slack | `make synth` |
