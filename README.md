@@ -111,6 +111,7 @@ limits of the customer's requirements.
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | three runs of the final RTL: 597,902 cells, area 96,553 um2, worst setup slack -64.5 ps on 52 or more endpoints in the main TLB and a TBU (default seed); -6.7 ps on 8 endpoints in a TBU (`SYNTH_SEED=1`); 120.3 ps with no failing endpoint (`SYNTH_SEED=2`) | no negative slack | `make synth` |
 | Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 211.0 ps at WC and hold 17.1 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,009, 37,606 and 33,900 cells); every unit whose sources changed for release 1.0 was laid out again on its final RTL, and the power controller, request arbiter and walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 46 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
