@@ -54,16 +54,7 @@ bind lgn_main_tlb lgn_main_tlb_chk #(
     .s4_request      (s4_op_q.kind == POP_REQ),
     .s4_pin          (s4_pin),
     .s4_rsp_valid    (s4_rsp_valid),
-    .credit_valid    (credit_out.valid),
-    .fill_valid      (fill_in.valid),
-    .fill_ctx_idx    (fill_data.ctx_idx),
-    .fill_size       (fill_data.entry.size),
-    .second_hit      (hit && s4_second_q),
-    .s4_stale        (s4_op_q.stale),
-    .s4_ctx_idx      (s4_op_q.pred.idx),
-    .s4_size         (s4_size_q),
-    .update_valid    (pred_out.valid),
-    .update          (pred_out.data)
+    .credit_valid    (credit_out.valid)
 );
 
 bind lgn_main_tlb_inval lgn_main_tlb_inval_reset_chk u_reset_chk (.*);

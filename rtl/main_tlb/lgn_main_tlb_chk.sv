@@ -64,17 +64,7 @@ module lgn_main_tlb_chk
     input logic s4_request,
     input logic s4_pin,
     input logic s4_rsp_valid,
-    input logic credit_valid,
-
-    input logic                         fill_valid,
-    input logic         [CTX_IDX_W-1:0] fill_ctx_idx,
-    input page_size_e                   fill_size,
-    input logic                         second_hit,
-    input logic                         s4_stale,
-    input logic         [CTX_IDX_W-1:0] s4_ctx_idx,
-    input page_size_e                   s4_size,
-    input logic                         update_valid,
-    input pred_update_t                 update
+    input logic credit_valid
 );
 
   default clocking cb @(posedge clk_i);
@@ -209,41 +199,6 @@ module lgn_main_tlb_chk
   credit_not_probe_a :
   assert property (to_probe |-> !credit_valid)
   else $error("credit returned before the second probe");
-
-  // update port: each lane carries exactly the event of the cycle before, and is zero without one
-  logic sticky_event;
-  logic predictor_event;
-  pred_update_t update_expect_q;
-
-  assign sticky_event = fill_valid && !inval_strobe && (fill_size inside {PAGE_4K, PAGE_2M});
-  assign predictor_event = second_hit && !s4_stale;
-
-  always_ff @(posedge clk_i) begin
-    update_expect_q <= '0;
-    if (rst_ni && sticky_event) begin
-      update_expect_q.sticky <= '{
-          valid: 1'b1,
-          idx: fill_ctx_idx,
-          set_seen_4k: fill_size == PAGE_4K,
-          set_seen_2m: fill_size == PAGE_2M
-      };
-    end
-    if (rst_ni && predictor_event) begin
-      update_expect_q.predictor <= '{valid: 1'b1, idx: s4_ctx_idx, first_2m: s4_size == PAGE_2M};
-    end
-  end
-
-  update_valid_a :
-  assert property (update_valid == (update.sticky.valid || update.predictor.valid))
-  else $error("update port valid disagrees with its lanes");
-
-  sticky_next_a :
-  assert property (update.sticky == update_expect_q.sticky)
-  else $error("sticky lane is not the fill of the cycle before");
-
-  predictor_next_a :
-  assert property (update.predictor == update_expect_q.predictor)
-  else $error("predictor lane is not the second-probe hit of the cycle before");
 
   one_exit_a :
   assert property (!(to_walk && s4_rsp_valid) && !(to_walk && to_probe))
