@@ -114,11 +114,16 @@ module lgn_ctx_cache
 
   assign stage_ready = !out_valid || op_out.ready;
 
-  // Replays take turns from above the last one. The entries above it are kept as a mask in flops
-  // rather than compared with its index, because the grant leads the replayed request into the
-  // lookup and the output operation in the same cycle.
+  // Replays take turns from above the last one. The grant is chosen a cycle ahead and held in
+  // flops, so the replayed request leaves a register into the lookup and the output operation.
+  // An entry leaves the ready state only by its own replay, which also reloads the grant, so a
+  // held grant always names a ready entry.
   logic [CTX_MB_DEPTH-1:0] replay_above_q;
+  logic [CTX_MB_DEPTH-1:0] replay_candidates;
   logic [CTX_MB_DEPTH-1:0] replay_masked;
+  logic [CTX_MB_DEPTH-1:0] replay_choice;
+  logic [CTX_MB_DEPTH-1:0] replay_next;
+  logic [        MB_W-1:0] replay_next_idx;
 
   function automatic logic [CTX_MB_DEPTH-1:0] above_first(input logic [CTX_MB_DEPTH-1:0] bits);
     logic [CTX_MB_DEPTH-1:0] above;
@@ -129,28 +134,40 @@ module lgn_ctx_cache
     return above;
   endfunction
 
-  assign replay_masked = mb_ready & replay_above_q;
-  assign replay_any = |mb_ready;
+  assign replay_any = |replay_grant;
+  assign replay_candidates = mb_ready & ~replay_grant;
+  assign replay_masked = replay_candidates & replay_above_q;
 
   always_comb begin
     if (|replay_masked) begin
-      replay_grant = replay_masked & ~above_first(replay_masked);
+      replay_choice = replay_masked & ~above_first(replay_masked);
     end else begin
-      replay_grant = mb_ready & ~above_first(mb_ready);
+      replay_choice = replay_candidates & ~above_first(replay_candidates);
     end
-    replay_idx = '0;
+    if (take_replay || !replay_any) begin
+      replay_next = replay_choice;
+    end else begin
+      replay_next = replay_grant;
+    end
+    replay_next_idx = '0;
     for (int i = 0; i < CTX_MB_DEPTH; i++) begin
-      if (replay_grant[i]) begin
-        replay_idx = replay_idx | MB_W'(i);
+      if (replay_next[i]) begin
+        replay_next_idx = replay_next_idx | MB_W'(i);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      replay_grant   <= '0;
+      replay_idx     <= '0;
       replay_above_q <= '0;
-    end else if (take_replay && replay_any) begin
-      replay_above_q <= above_first(replay_grant);
+    end else begin
+      replay_grant <= replay_next;
+      replay_idx   <= replay_next_idx;
+      if (|replay_next) begin
+        replay_above_q <= above_first(replay_next);
+      end
     end
   end
 

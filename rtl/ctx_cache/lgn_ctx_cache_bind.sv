@@ -22,6 +22,8 @@ bind lgn_ctx_cache lgn_ctx_cache_chk #(
     .take_cmd     (take_cmd),
     .take_replay  (take_replay),
     .take_req     (take_req),
+    .replay_grant (replay_grant),
+    .replay_idx   (replay_idx),
     .park         (park),
     .mb_free_any  (mb_free_any),
     .mb_used      (mb_used),

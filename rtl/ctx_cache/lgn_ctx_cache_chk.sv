@@ -2,7 +2,8 @@ module lgn_ctx_cache_chk
   import lgn_pkg::*;
 #(
     parameter int unsigned CTX_ENTRIES  = lgn_pkg::CTX_ENTRIES,
-    parameter int unsigned CTX_MB_DEPTH = lgn_pkg::CTX_MB_DEPTH
+    parameter int unsigned CTX_MB_DEPTH = lgn_pkg::CTX_MB_DEPTH,
+    parameter int unsigned MB_W         = $clog2(CTX_MB_DEPTH)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +28,8 @@ module lgn_ctx_cache_chk
     input logic                     take_cmd,
     input logic                     take_replay,
     input logic                     take_req,
+    input logic  [CTX_MB_DEPTH-1:0] replay_grant,
+    input logic  [        MB_W-1:0] replay_idx,
     input logic                     park,
     input logic                     mb_free_any,
     input logic  [CTX_MB_DEPTH-1:0] mb_used,
@@ -101,6 +104,38 @@ module lgn_ctx_cache_chk
       {take_cmd, take_replay, take_req}
   ))
   else $error("two operations entered the context stage");
+
+  // registered replay grant
+  a_grant_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(replay_grant))
+  else $error("replay grant names two miss-buffer entries");
+
+  a_grant_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (replay_grant & ~mb_ready) == '0)
+  else $error("replay grant names a miss-buffer entry that is not ready");
+
+  a_grant_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_grant != '0 |-> replay_grant[replay_idx])
+  else $error("replay index does not match the replay grant");
+
+  a_grant_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      replay_grant != '0 && !take_replay |=> $stable(
+      replay_grant
+  ))
+  else $error("replay grant moved before its replay was taken");
+
+  a_grant_moves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_replay |=> (replay_grant & $past(
+      replay_grant
+  )) == '0)
+  else $error("miss-buffer entry granted again in the cycle after its replay");
+
+  a_grant_loaded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (mb_ready & ~(take_replay ? replay_grant : '0)) != '0 |=> replay_grant != '0)
+  else $error("ready miss-buffer entry left without a replay grant");
 
   a_mb_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) park && !take_replay |-> mb_free_any)
