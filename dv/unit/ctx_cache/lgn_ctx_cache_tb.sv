@@ -406,6 +406,20 @@ module lgn_ctx_cache_tb #(
   int most_req_ops_passed = 0;
   int req_waits_with_lookups = 0;
 
+  // parked requests seen at the miss buffer, and whether a walk of their device has ended since
+  bit parked_tag[NUM_TAGS];
+  int parked_entry[NUM_TAGS];
+  bit parked_walked[NUM_TAGS];
+  logic [DID_W-1:0] parked_did[NUM_TAGS];
+  int replay_left_entry = -1;
+  bit replay_before = 0;
+  int replay_run = 0;
+  int longest_replay_run = 0;
+  int n_replays = 0;
+  int n_replays_back_to_back = 0;
+  int n_reused_after_replay = 0;
+  int n_reparked = 0;
+
   // predictor bits ever set per entry
   bit ever_first[CTX_ENTRIES];
   bit ever_4k[CTX_ENTRIES];
@@ -505,7 +519,13 @@ module lgn_ctx_cache_tb #(
   bit mem_req_taken;
 
   task automatic clear_model();
-    for (int t = 0; t < NUM_TAGS; t++) out_busy[t] = 0;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      out_busy[t]   = 0;
+      parked_tag[t] = 0;
+    end
+    replay_left_entry = -1;
+    replay_before = 0;
+    replay_run = 0;
     outstanding = 0;
     pin_busy = 0;
     inval_expected.delete();
@@ -559,6 +579,44 @@ module lgn_ctx_cache_tb #(
       req_passed_lookup = 0;
     end
     req_was_waiting = req_in.valid && !req_in.ready;
+
+    // replays: only of a parked request, in its own entry, after a walk of its device ended
+    begin
+      int t;
+      bit replay_now;
+      replay_now = u_dut.take_replay;
+      if (u_dut.walk_done) begin
+        for (int k = 0; k < NUM_TAGS; k++) begin
+          if (parked_tag[k] && parked_did[k] == u_dut.walk_did) parked_walked[k] = 1;
+        end
+      end
+      if (u_dut.park && !replay_now && int'(u_dut.park_idx) == replay_left_entry)
+        n_reused_after_replay++;
+      replay_left_entry = -1;
+      if (replay_now) begin
+        t = tag_of(u_dut.stage_req);
+        n_replays++;
+        if (replay_before) n_replays_back_to_back++;
+        if (!parked_tag[t] || parked_entry[t] != int'(u_dut.replay_idx))
+          fail($sformatf(
+               "replay of miss-buffer entry %0d, which holds no parked request", u_dut.replay_idx));
+        else if (!parked_walked[t])
+          fail($sformatf("tag %0d replayed before a directory walk of its device ended", t));
+        parked_tag[t] = 0;
+        if (u_dut.park) n_reparked++;
+        else replay_left_entry = int'(u_dut.replay_idx);
+      end
+      if (u_dut.park) begin
+        t = tag_of(u_dut.stage_req);
+        parked_tag[t] = 1;
+        parked_entry[t] = int'(u_dut.park_idx);
+        parked_did[t] = u_dut.stage_req.req.did;
+        parked_walked[t] = u_dut.walk_done && u_dut.stage_req.req.did == u_dut.walk_did;
+      end
+      replay_run = replay_now ? replay_run + 1 : 0;
+      if (replay_run > longest_replay_run) longest_replay_run = replay_run;
+      replay_before = replay_now;
+    end
 
     // a new request: expected outcomes now, and with the memory before a pending change
     if (req_taken) begin
@@ -918,9 +976,17 @@ module lgn_ctx_cache_tb #(
     single(r, op);
     if (op.resolved || op.pred.first_2m != first_2m || op.pred.seen_4k != seen_4k ||
         op.pred.seen_2m != seen_2m) begin
-      fail($sformatf("%s: device %h has bits %b%b%b, expected %b%b%b", what, r.req.did,
-                     op.pred.first_2m, op.pred.seen_4k, op.pred.seen_2m, first_2m, seen_4k,
-                     seen_2m));
+      fail($sformatf(
+           "%s: device %h has bits %b%b%b, expected %b%b%b",
+           what,
+           r.req.did,
+           op.pred.first_2m,
+           op.pred.seen_4k,
+           op.pred.seen_2m,
+           first_2m,
+           seen_4k,
+           seen_2m
+           ));
     end
   endtask
 
@@ -1254,6 +1320,178 @@ module lgn_ctx_cache_tb #(
     mem_ready_rate  = 70;
   endtask
 
+  // offer one request and wait until the context stage takes it
+  task automatic offer(xreq_t r);
+    req_valid_q = 1;
+    req_data_q  = r;
+    do step(); while (!req_taken);
+    req_valid_q = 0;
+  endtask
+
+  task automatic wait_answered(xreq_t r, string what);
+    for (int i = 0; i < 3000 && out_busy[tag_of(r)]; i++) step();
+    if (out_busy[tag_of(r)]) fail($sformatf("%s: tag %0d never answered", what, tag_of(r)));
+  endtask
+
+  // directed: the replay grant is chosen a cycle ahead. Waiters of one walk replay in consecutive
+  // cycles, an entry freed by its replay takes a new miss in the next cycle without a second
+  // replay, and a replay that misses again parks in its own entry.
+  task automatic test_replay_grant();
+    xreq_t r[4];
+    xreq_t cold;
+    int waiters;
+    int reused_before;
+    int reparked_before;
+    int back_to_back_before;
+
+    start_directed_stream();
+    mem_ready_rate = 100;
+    mem_latency_max = 20;
+
+    // waiters of one walk, all with the key of the walk; the memory holds the walk until the last
+    // has parked
+    waiters = (CTX_MB_DEPTH < 4) ? CTX_MB_DEPTH : 4;
+    back_to_back_before = n_replays_back_to_back;
+    longest_replay_run = 0;
+    mem_ready_rate = 0;
+    for (int k = 0; k < waiters; k++) begin
+      r[k] = keyed_request(3, pid_pool[0], k);
+      offer(r[k]);
+    end
+    mem_ready_rate = 100;
+    for (int k = 0; k < waiters; k++) wait_answered(r[k], "waiters of one walk");
+    if (longest_replay_run != waiters)
+      fail($sformatf(
+           "%0d waiters of one walk replayed in a run of %0d cycles", waiters, longest_replay_run));
+    if (n_replays_back_to_back - back_to_back_before != waiters - 1)
+      fail($sformatf(
+           "%0d replays back to back, expected %0d",
+           n_replays_back_to_back - back_to_back_before,
+           waiters - 1
+           ));
+    drain(500);
+
+    // a miss offered while the only ready entry replays parks in the entry that the replay frees
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    reused_before = n_reused_after_replay;
+    r[0] = keyed_request(4, pid_pool[0], 0);
+    offer(r[0]);
+    for (int i = 0; i < 3000 && !u_dut.replay_any; i++) step();
+    cold = keyed_request(5, pid_pool[0], 1);
+    offer(cold);
+    wait_answered(r[0], "replay that frees its entry");
+    wait_answered(cold, "miss parked in an entry freed by a replay");
+    if (n_reused_after_replay == reused_before)
+      fail("no miss parked in the entry freed by the replay before it");
+    drain(500);
+
+    // two process IDs of one device: the second replays as a new lookup, misses and parks again
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    reparked_before = n_reparked;
+    r[0] = keyed_request(2, pid_pool[0], 0);
+    r[1] = keyed_request(2, pid_pool[3], 1);
+    mem_ready_rate = 0;
+    offer(r[0]);
+    offer(r[1]);
+    mem_ready_rate = 100;
+    wait_answered(r[0], "first process ID");
+    wait_answered(r[1], "second process ID");
+    if (n_reparked == reparked_before) fail("no replay parked again in its own entry");
+    drain(500);
+    mem_ready_rate = 70;
+  endtask
+
+  // directed: a storm of invalidations that stops every directory walk, misses of several cold
+  // devices that replay into it, and port requests offered throughout. The waits are counted
+  // from the operations that enter the context stage.
+  task automatic test_storm_waits();
+    pipe_op_t op;
+    xreq_t r;
+    cmd_op_t inv;
+    int index;
+    int req_waited;
+    int cmd_waited;
+    int most_req_waited;
+    int most_cmd_waited;
+    int req_waits_with_replays;
+    int cmd_waits_with_replays;
+    bit req_saw_replay;
+    bit cmd_saw_replay;
+    bit replay_now;
+    xreq_t cold;
+
+    start_directed_stream();
+    mem_ready_rate = 100;
+    mem_latency_max = 30;
+    r = keyed_request(0, pid_pool[0], 0);
+    single(r, op);
+    drain(200);
+
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_VA;
+    for (int i = 0; i < 800; i++) send_cmd(inv);
+
+    index = 0;
+    cold = keyed_request(1, pid_pool[0], 0);
+    req_waited = 0;
+    cmd_waited = 0;
+    most_req_waited = 0;
+    most_cmd_waited = 0;
+    req_waits_with_replays = 0;
+    cmd_waits_with_replays = 0;
+    req_saw_replay = 0;
+    cmd_saw_replay = 0;
+    while (cmd_queue.size() > 0) begin
+      // a free miss-buffer entry for every offered request, as the credits ensure, and one cold
+      // miss at a time among requests of the warm device
+      if (!req_valid_q && outstanding < int'(CTX_MB_DEPTH)) begin
+        r = keyed_request(0, pid_pool[0], index % NUM_TAGS);
+        if (!out_busy[tag_of(cold)]) r.req.did = dev_did[1+index%5];
+        if (!out_busy[tag_of(r)] && r.req.did != dev_did[0]) cold = r;
+        if (!out_busy[tag_of(r)]) begin
+          req_valid_q = 1;
+          req_data_q  = r;
+          index++;
+        end
+      end
+      step();
+      replay_now = replay_before;
+      if (req_taken || !req_in.valid) begin
+        if (req_taken && req_saw_replay) req_waits_with_replays++;
+        req_waited = 0;
+        req_saw_replay = 0;
+      end else if (cmd_taken || replay_now) begin
+        req_waited++;
+        req_saw_replay |= replay_now;
+      end
+      if (cmd_taken || !cmd_in.valid) begin
+        if (cmd_taken && cmd_saw_replay) cmd_waits_with_replays++;
+        cmd_waited = 0;
+        cmd_saw_replay = 0;
+      end else if (req_taken || replay_now) begin
+        cmd_waited++;
+        cmd_saw_replay |= replay_now;
+      end
+      if (req_waited > most_req_waited) most_req_waited = req_waited;
+      if (cmd_waited > most_cmd_waited) most_cmd_waited = cmd_waited;
+    end
+    if (most_req_waited > REQ_WAIT_OPS)
+      fail($sformatf("port request waited behind %0d commands and replays", most_req_waited));
+    if (most_cmd_waited > CMD_WAIT_OPS)
+      fail($sformatf("command waited behind %0d replays and port requests", most_cmd_waited));
+    if (req_waits_with_replays == 0) fail("no replay went ahead of a waiting port request");
+    if (cmd_waits_with_replays == 0) fail("no replay went ahead of a waiting command");
+    $display(
+        "storm: waits of %0d ops for port requests (%0d with replays), %0d for commands (%0d with replays)",
+        most_req_waited, req_waits_with_replays, most_cmd_waited, cmd_waits_with_replays);
+    drain(20000);
+    mem_latency_max = 20;
+    mem_ready_rate  = 70;
+  endtask
+
   // directed: a context invalidation a few cycles either side of the end of a directory walk;
   // the request sent after it must see the new context
   task automatic test_inval_timing();
@@ -1339,6 +1577,10 @@ module lgn_ctx_cache_tb #(
     expect_idle("command stream");
     test_replay_stream();
     expect_idle("replay stream");
+    test_replay_grant();
+    expect_idle("replay grant");
+    test_storm_waits();
+    expect_idle("storm waits");
 
     // random traffic in phases of different pressure
     phases = 16;
@@ -1371,6 +1613,8 @@ module lgn_ctx_cache_tb #(
     for (int c = 1; c <= 6; c++) begin
       if (n_cause[c] == 0) fail($sformatf("cause %0d never produced", c));
     end
+    $display("replays %0d: back to back %0d, parked again %0d, entry taken by the next miss %0d",
+             n_replays, n_replays_back_to_back, n_reparked, n_reused_after_replay);
     if (n_lookup == 0) fail("no lookups");
     if (errors == 0) $display("PASS");
     else $error("FAIL %0d errors", errors);
