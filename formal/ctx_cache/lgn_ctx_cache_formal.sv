@@ -239,6 +239,47 @@ module lgn_ctx_cache_formal
     end
   end
 
+  // the registered replay grant names one ready entry, its index and the entries above it
+  function automatic logic [MB_DEPTH-1:0] above_grant(input logic [MB_DEPTH-1:0] grant);
+    logic [MB_DEPTH-1:0] above;
+    above[0] = 1'b0;
+    for (int i = 1; i < MB_DEPTH; i++) begin
+      above[i] = above[i-1] | grant[i-1];
+    end
+    return above;
+  endfunction
+
+  a_inv_grant_onehot :
+  assert property (@(posedge clk_i) !initialized ||
+      (u_dut.replay_grant & (u_dut.replay_grant - 1'b1)) == '0);
+
+  a_inv_grant_ready :
+  assert property (@(posedge clk_i) !initialized || (u_dut.replay_grant & ~u_dut.mb_ready) == '0);
+
+  a_inv_grant_index :
+  assert property (@(posedge clk_i) !initialized || u_dut.replay_grant == '0 ||
+      u_dut.replay_grant[u_dut.replay_idx]);
+
+  a_inv_grant_above :
+  assert property (@(posedge clk_i) !initialized || u_dut.replay_grant == '0 ||
+      u_dut.replay_above_q == above_grant(
+      u_dut.replay_grant
+  ));
+
+  // an entry that is ready and not replayed holds a grant or has one in the next cycle
+  logic ready_left;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ready_left <= 1'b0;
+    end else begin
+      ready_left <= (u_dut.mb_ready & ~(u_dut.take_replay ? u_dut.replay_grant : '0)) != '0;
+    end
+  end
+
+  a_grant_prompt :
+  assert property (@(posedge clk_i) !initialized || !ready_left || u_dut.replay_grant != '0);
+
   // a directory walk reads at most three entries, and a miss waits for at most MB_DEPTH walks, the
   // one running when it parks included, so it is answered before 3 x (MB_DEPTH + 1) directory
   // reads
