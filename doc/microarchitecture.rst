@@ -181,10 +181,14 @@ Central pipeline
 
 One operation enters the pipeline per cycle. Command-queue operations
 go first, then replays from the context miss buffer, then new requests
-from the arbiter. A replay that has waited behind a command goes before
+from the arbiter. A replay waits once its grant is registered (see
+Context stage). A replay that has waited behind a command goes before
 the next command. A counter of the commands and replays taken while the
 arbiter's request waits moves that request ahead of both once it reaches
-four, and is cleared when the request enters the stage.
+four, and is cleared when the request enters the stage. A waiting port
+request is therefore passed by at most four commands or replays in a
+row, and a waiting command by at most two other operations (a replay
+and a port request).
 
 Context stage
 ~~~~~~~~~~~~~
@@ -207,6 +211,22 @@ bits, as a lookup of that entry would. Bypass, fault-all and context
 errors are answered here but still pass through the TLB stage, so
 every response leaves the pipeline in order. An INVAL_CTX operation
 clears its entries as it passes this stage.
+
+The replay grant is chosen a cycle ahead and held in flops, one bit an
+entry with its index beside it, so the replayed request is selected from
+registers into the lookup and the output register. Each cycle the
+arbiter takes the first ready entry above the entry granted last, in
+round-robin order, and leaves out the entry whose replay is taken in
+that cycle. A grant is held until its replay is taken. An entry leaves
+the ready state only by its own replay, which also loads the next grant,
+so a held grant always names a ready entry, whatever invalidations,
+fills or new misses arrive meanwhile. A replay that misses again parks
+in its own entry and can be granted again from the next cycle.
+
+An entry that becomes ready while no grant is held is granted in the
+next cycle and can enter the stage in the cycle after that. The waiters
+of one walk replay in consecutive cycles. A ready entry is passed by at most CTX_MB_DEPTH-1
+replays of other entries.
 
 Main-TLB stage
 ~~~~~~~~~~~~~~
