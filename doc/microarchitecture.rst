@@ -223,10 +223,14 @@ so a held grant always names a ready entry, whatever invalidations,
 fills or new misses arrive meanwhile. A replay that misses again parks
 in its own entry and can be granted again from the next cycle.
 
+The flags of the entry are read in the cycle of its replay, so a replay
+sees an invalidation that passed the stage while its grant was held.
+
 An entry that becomes ready while no grant is held is granted in the
-next cycle and can enter the stage in the cycle after that. The waiters
-of one walk replay in consecutive cycles. A ready entry is passed by at most CTX_MB_DEPTH-1
-replays of other entries.
+next cycle and can enter the stage in the cycle after that. Replays of
+entries that are ready together can enter in consecutive cycles. A
+ready entry is passed by at most CTX_MB_DEPTH-1 replays of other
+entries.
 
 Main-TLB stage
 ~~~~~~~~~~~~~~
