@@ -158,7 +158,19 @@ module lgn_regs
   assign perf_hit = (offset[APB_ADDR_W-1:6] == OFF_PERF_BASE[APB_ADDR_W-1:6]) &&
       (32'(perf_index) < NUM_COUNTERS);
 
-  assign perf_clear = NUM_COUNTERS'(write_ok && perf_hit) << perf_index;
+  // Counter clears are decoded in the setup phase, where APB already holds the address, the
+  // write data and the strobes, so that the late address of the access phase reaches no counter.
+  logic [NUM_COUNTERS-1:0] perf_clear_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      perf_clear_q <= '0;
+    end else if (apb.psel && !apb.penable) begin
+      perf_clear_q <= NUM_COUNTERS'(write && perf_hit && (apb.pstrb == 4'b1111)) << perf_index;
+    end
+  end
+
+  assign perf_clear = access ? perf_clear_q : '0;
 
   lgn_regs_counters #(
       .NUM_COUNTERS(NUM_COUNTERS),

@@ -6,6 +6,9 @@ module lgn_regs_chk
 
     input logic                    psel,
     input logic                    penable,
+    input logic [  APB_ADDR_W-1:0] paddr,
+    input logic                    pwrite,
+    input logic [             3:0] pstrb,
     input logic                    pready,
     input logic                    pslverr,
     input logic [  APB_DATA_W-1:0] prdata,
@@ -32,6 +35,31 @@ module lgn_regs_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       psel && penable && out_of_reset |-> pready)
   else $error("access phase without pready");
+
+  // counter clears are decoded in the setup phase
+  logic setup_q;
+  logic [APB_ADDR_W-1:0] setup_addr_q;
+  logic setup_write_q;
+  logic [3:0] setup_strb_q;
+  logic access_stable;
+
+  always_ff @(posedge clk_i) begin
+    setup_q <= psel && !penable;
+    setup_addr_q <= paddr;
+    setup_write_q <= pwrite;
+    setup_strb_q <= pstrb;
+  end
+
+  assign access_stable = (paddr == setup_addr_q) && (pwrite == setup_write_q) &&
+      (pstrb == setup_strb_q);
+
+  a_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable |-> setup_q)
+  else $error("access phase without a setup phase before it");
+
+  a_stable_into_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel && penable |-> access_stable)
+  else $error("address, direction or strobes changed between setup and access");
 
   a_error_with_ready :
   assert property (@(posedge clk_i) pslverr |-> pready)
