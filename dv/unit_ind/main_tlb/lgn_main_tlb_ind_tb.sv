@@ -1781,6 +1781,741 @@ module lgn_main_tlb_ind_tb;
     end_phase_checks("plru");
   endtask
 
+  // victim rule of one set-associative set, as the ports see it
+  typedef struct {
+    int       id[4];
+    bit [3:0] valid;
+    bit [3:0] pinned;
+    bit [2:0] plru;
+  } row_t;
+
+  typedef enum int {
+    RACE_TOUCH,
+    RACE_PIN,
+    RACE_PROBE,
+    RACE_SCAN,
+    RACE_ALL
+  } race_kind_e;
+
+  typedef enum int {
+    ORDER_BEFORE,
+    ORDER_SAME,
+    ORDER_AFTER,
+    ORDER_DROPPED
+  } race_order_e;
+
+  localparam int RACE_FILL_ID = 8;
+  localparam int RACE_CHECK_ID = 15;
+  localparam int RACE_SETS = 480;
+  localparam int JUNK_SET = 496;
+
+  int race_set = 0;
+  int race_slot = 0;
+  int race_ctx[32];
+  int fill_delay = -1;
+  int fill_lag = 0;
+  int op_lag = 0;
+  int read_lag = -1;
+  int unsigned read_log[$];
+  int unsigned last_pass_cycle = 0;
+
+  // cover counts
+  int unsigned cov_touch[5];
+  int unsigned cov_pin[5];
+  int unsigned cov_pin_refused = 0;
+  int unsigned cov_pin_count_freed = 0;
+  int unsigned cov_probe_before = 0;
+  int unsigned cov_probe_victim_cycle = 0;
+  int unsigned cov_probe_dropped = 0;
+  int unsigned cov_scan_taken = 0;
+  int unsigned cov_scan_missed = 0;
+  int unsigned cov_scan_dropped = 0;
+  int unsigned cov_all_kept = 0;
+  int unsigned cov_all_dropped = 0;
+  int unsigned cov_fill_pairs = 0;
+  int unsigned cov_fill_runs = 0;
+  int unsigned cov_forced_runs = 0;
+  int unsigned cov_decisive = 0;
+  int unsigned race_runs = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && perf.tlb_sram_read) read_log.push_back(cycle);
+    if (rst_n && inval_out.valid) last_pass_cycle = cycle;
+  end
+
+  function automatic row_t row_touch(row_t r, int way);
+    r.plru[2] = (way < 2);
+    if (way < 2) r.plru[1] = (way == 0);
+    else r.plru[0] = (way == 2);
+    return r;
+  endfunction
+
+  function automatic int row_victim(row_t r, bit [3:0] held = '0);
+    int way;
+    for (int w = 0; w < 4; w++) if (!r.valid[w]) return w;
+    way = r.plru[2] ? (r.plru[0] ? 3 : 2) : (r.plru[1] ? 1 : 0);
+    if (!r.pinned[way] && !held[way]) return way;
+    for (int w = 0; w < 4; w++) if (!r.pinned[w] && !held[w]) return w;
+    return -1;
+  endfunction
+
+  function automatic row_t row_fill(row_t r, int id);
+    int way = row_victim(r);
+    r.id[way] = id;
+    r.valid[way] = 1'b1;
+    r.pinned[way] = 1'b0;
+    return row_touch(r, way);
+  endfunction
+
+  function automatic int row_way(row_t r, int id);
+    for (int w = 0; w < 4; w++) if (r.valid[w] && r.id[w] == id) return w;
+    return -1;
+  endfunction
+
+  // 0 for a miss, 1 for a hit, 2 for a refused pin, which still touches its way
+  function automatic int row_access(inout row_t r, input int id, input bit pin);
+    int way = row_way(r, id);
+    int result = 1;
+    if (way < 0) return 0;
+    if (pin && !r.pinned[way]) begin
+      if ($countones(r.pinned) >= TLB_PIN_WAYS_MAX) result = 2;
+      else r.pinned[way] = 1'b1;
+    end
+    r = row_touch(r, way);
+    return result;
+  endfunction
+
+  function automatic row_t row_clear(row_t r, int id);
+    int way = row_way(r, id);
+    if (way >= 0) begin
+      r.valid[way]  = 1'b0;
+      r.pinned[way] = 1'b0;
+    end
+    return r;
+  endfunction
+
+  function automatic row_t row_update(row_t r, race_kind_e kind, int target, output int result);
+    result = -1;
+    case (kind)
+      RACE_TOUCH: result = row_access(r, target, 0);
+      RACE_PIN: result = row_access(r, target, 1);
+      RACE_ALL: begin
+        r.valid  = '0;
+        r.pinned = '0;
+      end
+      default: r = row_clear(r, target);
+    endcase
+    return r;
+  endfunction
+
+  // the set after an update and a fill that meet in the given order
+  function automatic row_t race_predict(row_t pre, race_kind_e kind, int target, race_order_e order,
+                                        output int result);
+    row_t r = pre;
+    case (order)
+      ORDER_DROPPED: r = row_update(r, kind, target, result);
+      ORDER_BEFORE:  r = row_fill(row_update(r, kind, target, result), RACE_FILL_ID);
+      ORDER_AFTER:   r = row_update(row_fill(r, RACE_FILL_ID), kind, target, result);
+      default: begin
+        // the fill chooses from the row before the update, then wins its own way and the PLRU bits
+        int way = row_way(pre, target);
+        bit [3:0] held = '0;
+        int victim;
+        row_t victim_row;
+        r = row_update(pre, kind, target, result);
+        if (kind == RACE_PIN && result == 1 && !pre.pinned[way]) held[way] = 1'b1;
+        victim = row_victim(pre, held);
+        r.id[victim] = RACE_FILL_ID;
+        r.valid[victim] = 1'b1;
+        r.pinned[victim] = 1'b0;
+        victim_row = row_touch(pre, victim);
+        r.plru = victim_row.plru;
+      end
+    endcase
+    return r;
+  endfunction
+
+  function automatic bit has_order(race_order_e orders[$], race_order_e order);
+    foreach (orders[i]) if (orders[i] == order) return 1;
+    return 0;
+  endfunction
+
+  function automatic tlb_entry_t race_entry(int set, int id);
+    return make_entry(
+        race_ctx[id],
+        38'h0010_0000 + 38'(id << 9) + 38'(set),
+        PAGE_4K,
+        36'h0_f000_0 + 36'(set << 4) + 36'(id)
+    );
+  endfunction
+
+  function automatic pipe_op_t race_op(int set, int id, bit pin);
+    pipe_op_t op = make_lookup(
+        race_ctx[id], race_entry(set, id).vpn, acc(0, 0, 0), 1 + race_slot / 16, race_slot % 16, pin
+    );
+    race_slot = (race_slot + 1) % 48;
+    op.pred = '0;
+    op.pred.idx = CTX_IDX_W'(race_ctx[id]);
+    op.pred.seen_4k = 1'b1;
+    return op;
+  endfunction
+
+  function automatic int race_result(int unsigned seq);
+    if (!records.exists(seq) || !records[seq].done) return -1;
+    if (!records[seq].hit) return 0;
+    return (records[seq].rsp.status == XS_PIN_LIMIT) ? 2 : 1;
+  endfunction
+
+  // a lookup or PIN of one entry, alone in the pipeline
+  task automatic race_access(int set, int id, bit pin, output int result);
+    int unsigned seq;
+    int unsigned guard = 0;
+    wait_quiet();
+    seq = op_seq + 1;
+    send(race_op(set, id, pin));
+    while (!(records.exists(
+        seq
+    ) && records[seq].done) && guard < 200) begin
+      tick();
+      guard++;
+    end
+    result = race_result(seq);
+    if (result < 0) fail($sformatf("race set %0d: no answer for entry %0d", set, id));
+    else if (result > 0 && records[seq].rsp.entry != race_entry(set, id))
+      fail($sformatf("race set %0d: entry %0d answered with %p", set, id, records[seq].rsp.entry));
+  endtask
+
+  task automatic race_fill_one(int set, int id);
+    wait_quiet();
+    fill(race_ctx[id], race_entry(set, id));
+    wait_quiet();
+  endtask
+
+  function automatic int fill_cycle_of(tlb_entry_t e);
+    for (int i = entries.size() - 1; i >= 0; i--)
+    if (entries[i].e == e) return entries[i].fill_cycle;
+    return -1;
+  endfunction
+
+  task automatic next_race_set(output int set);
+    if (race_set >= RACE_SETS) begin
+      send_inval(make_inval(INV_ALL, 0, 0, 0, 0));
+      wait_quiet();
+      race_set = 0;
+    end
+    set = race_set;
+    race_set++;
+    foreach (race_ctx[i]) race_ctx[i] = 0;
+  endtask
+
+  // start state from fills into an empty set, then hits and pins
+  task automatic race_start(int set, int ways, int touches, int pins, output row_t r);
+    int result;
+    r = '{default: 0};
+    for (int id = 0; id < ways; id++) begin
+      race_fill_one(set, id);
+      r = row_fill(r, id);
+    end
+    repeat (touches) begin
+      int id = $urandom_range(ways - 1);
+      race_access(set, id, 0, result);
+      if (result != row_access(r, id, 0))
+        fail($sformatf("race set %0d: start hit %0d missed", set, id));
+    end
+    for (int k = 0; k < pins; k++) begin
+      int id;
+      do id = $urandom_range(ways - 1); while (r.pinned[row_way(r, id)]);
+      race_access(set, id, 1, result);
+      if (result != row_access(r, id, 1))
+        fail($sformatf("race set %0d: start pin %0d answered %0d", set, id, result));
+    end
+  endtask
+
+  function automatic bit [31:0] row_found(row_t r, int last_id);
+    bit [31:0] found = '0;
+    for (int w = 0; w < 4; w++) if (r.valid[w] && r.id[w] <= last_id) found[r.id[w]] = 1'b1;
+    return found;
+  endfunction
+
+  // after the race, a PIN of an unpinned entry tells the set's pin count
+  task automatic race_pin_check(int set, string name, inout row_t r, input bit freed);
+    int result;
+    int id = -1;
+    for (int w = 0; w < 4; w++)
+      if (r.valid[w] && !r.pinned[w] && r.id[w] < RACE_FILL_ID) id = r.id[w];
+    if (id < 0) return;
+    race_access(set, id, 1, result);
+    if (result != row_access(r, id, 1))
+      fail($sformatf(
+           "%s: pin of entry %0d answered %0d with %0d ways pinned",
+           name,
+           id,
+           result,
+           $countones(
+               r.pinned
+           )
+           ));
+    if (result == 2) cov_pin_refused++;
+    if (result == 1 && freed) cov_pin_count_freed++;
+  endtask
+
+  // probe reads of an invalidation, in lookup-accept time
+  function automatic void probe_reads(int unsigned accept, output int first, output int count);
+    first = -1;
+    count = 0;
+    foreach (read_log[i]) begin
+      if (read_log[i] < accept || read_log[i] > accept + 8) continue;
+      if (first < 0) first = int'(read_log[i]) - read_lag;
+      count++;
+    end
+  endfunction
+
+  // an update of a fresh set and a fill of it, lead cycles apart
+  task automatic race_run(race_kind_e kind, int ways, int touches, int pins, int lead);
+    int set;
+    row_t pre;
+    row_t r;
+    int target;
+    int unsigned seq;
+    int unsigned start;
+    int accept;
+    int fill_at;
+    int delta;
+    int result;
+    int seen_result;
+    race_order_e allowed[$];
+    race_order_e matched[$];
+    bit [31:0] found;
+    bit [31:0] found_first;
+    bit [31:0] want[4];
+    bit [31:0] want_first[4];
+    row_t rows_after[4];
+    race_order_e chosen;
+    bit lookup_first;
+    int last_id;
+    int first_order[$];
+    int last_order[$];
+    int want_result[4];
+    tlb_entry_t fill_entry;
+    string name;
+
+    next_race_set(set);
+    if (kind == RACE_SCAN) race_ctx[ways-1-$urandom_range(ways-1)] = 4;
+    race_start(set, ways, touches, pins, pre);
+    begin
+      int way;
+      do
+      way = $urandom_range(3);
+      while (!pre.valid[way] || (kind == RACE_SCAN && race_ctx[pre.id[way]] != 4) ||
+             (kind == RACE_PIN && pre.pinned[way] && $urandom_range(
+          3
+      ) != 0));
+      target = pre.id[way];
+    end
+    fill_entry = race_entry(set, RACE_FILL_ID);
+    name = $sformatf("race %0d (set %0d, kind %0d, lead %0d)", race_runs, set, kind, lead);
+    race_runs++;
+
+    // update and fill, timed against the fill's own lag and the op's lag
+    wait_quiet();
+    read_log.delete();
+    start = cycle + 8;
+    seq   = op_seq + 1;
+    if (kind == RACE_TOUCH || kind == RACE_PIN) begin
+      int unsigned send_at = start + fill_lag + lead - op_lag;
+      fill(0, fill_entry, start);
+      while (cycle < send_at) tick();
+      send(race_op(set, target, kind == RACE_PIN));
+    end else begin
+      inval_t iv;
+      case (kind)
+        RACE_PROBE: iv = make_inval(INV_VA, 1, 0, 0, race_entry(set, target).vpn);
+        RACE_SCAN: iv = make_inval(INV_VMID, 4, 0, 0, 0);
+        default: iv = make_inval(INV_ALL, 0, 0, 0, 0);
+      endcase
+      while (cycle < start) tick();
+      send_inval(iv);
+      fill(0, fill_entry, start + op_lag + lead - fill_lag);
+    end
+    wait_quiet();
+    fill_at = fill_cycle_of(fill_entry);
+    accept  = records.exists(seq) ? int'(records[seq].accept) : int'(invals[$].accept);
+    if (fill_at < 0) begin
+      fail($sformatf("%s: fill not seen", name));
+      return;
+    end
+
+    // orders that the spacing allows
+    if (kind == RACE_TOUCH || kind == RACE_PIN) begin
+      seen_result = race_result(seq);
+      // cycles from the fill's write to the update's compare stage
+      delta = accept - fill_at - fill_delay + 2;
+      if (delta <= -1) begin
+        allowed.push_back(ORDER_BEFORE);
+      end else if (delta <= 1) begin
+        allowed.push_back(ORDER_SAME);
+        // a PIN in the write cycle may also be taken as the earlier write, since either keeps its pin
+        if (kind == RACE_PIN) allowed.push_back(ORDER_BEFORE);
+      end else begin
+        allowed.push_back(ORDER_AFTER);
+      end
+      if (delta >= -2 && delta <= 2) begin
+        if (kind == RACE_TOUCH) cov_touch[delta+2]++;
+        else cov_pin[delta+2]++;
+      end
+    end else begin
+      seen_result = -1;
+      delta = 0;
+      if (fill_at <= int'(last_pass_cycle)) begin
+        allowed.push_back(ORDER_DROPPED);
+      end else if (kind == RACE_ALL) begin
+        allowed.push_back(ORDER_BEFORE);
+      end else if (kind == RACE_SCAN) begin
+        allowed.push_back(ORDER_BEFORE);
+        allowed.push_back(ORDER_AFTER);
+      end else begin
+        // the write waits for the probe reads, and either read may be the one of the entry's set
+        int first_read, reads, write;
+        bit victim_cycle = 0;
+        probe_reads(accept, first_read, reads);
+        write = fill_at + fill_delay - 1;
+        while (write >= first_read && write < first_read + reads) write++;
+        for (int k = 0; k < reads; k++) begin
+          race_order_e o = (first_read + k + 1 < write) ? ORDER_BEFORE :
+              (first_read + k + 1 == write) ? ORDER_SAME : ORDER_AFTER;
+          if (!has_order(allowed, o)) allowed.push_back(o);
+          if (first_read + k + 1 == write - 1) victim_cycle = 1;
+        end
+        if (victim_cycle) cov_probe_victim_cycle++;
+        if (reads == 0) fail($sformatf("%s: no probe read seen", name));
+        delta = write - first_read;
+      end
+    end
+
+    // clears are read back at once, hits and pins first meet one more fill so that their PLRU bits count
+    lookup_first = (kind == RACE_PROBE || kind == RACE_SCAN || kind == RACE_ALL);
+    last_id = RACE_FILL_ID + ((kind == RACE_ALL) ? 4 : 1);
+    for (int id = 0; id <= last_id; id++) begin
+      if (id <= RACE_FILL_ID) first_order.push_back(id);
+      last_order.push_back(id);
+    end
+    first_order.shuffle();
+    last_order.shuffle();
+    found_first = '0;
+    if (lookup_first)
+      foreach (first_order[i]) begin
+        race_access(set, first_order[i], 0, result);
+        found_first[first_order[i]] = (result != 0);
+      end
+    for (int id = RACE_FILL_ID + 1; id <= last_id; id++) race_fill_one(set, id);
+    found = '0;
+    foreach (last_order[i]) begin
+      race_access(set, last_order[i], 0, result);
+      found[last_order[i]] = (result != 0);
+    end
+
+    foreach (want[o]) begin
+      r = race_predict(pre, kind, target, race_order_e'(o), want_result[o]);
+      want_first[o] = row_found(r, RACE_FILL_ID);
+      if (lookup_first) foreach (first_order[i]) void'(row_access(r, first_order[i], 0));
+      for (int id = RACE_FILL_ID + 1; id <= last_id; id++) r = row_fill(r, id);
+      want[o] = row_found(r, last_id);
+      rows_after[o] = r;
+      if (want[o] == found && (!lookup_first || want_first[o] == found_first) &&
+          (seen_result == want_result[o] || seen_result < 0))
+        matched.push_back(race_order_e'(o));
+    end
+    if ($test$plusargs("race_trace"))
+      $display(
+          "race_trace %s target %0d delta %0d allowed %p matched %p pre %p result %0d",
+          name,
+          target,
+          delta,
+          allowed,
+          matched,
+          pre,
+          seen_result
+      );
+    if (!has_order(
+            matched, allowed[0]
+        ) && !(allowed.size() > 1 && has_order(
+            matched, allowed[1]
+        ))) begin
+      fail($sformatf(
+           "%s: update accepted in cycle %0d, fill in cycle %0d (delta %0d), allowed %p, result %0d, entries %b then %b, fit %p, start %p",
+           name,
+           accept,
+           fill_at,
+           delta,
+           allowed,
+           seen_result,
+           found_first,
+           found,
+           matched,
+           pre
+           ));
+      return;
+    end
+    chosen = has_order(matched, allowed[0]) ? allowed[0] : allowed[1];
+    if (allowed.size() == 1 && matched.size() == 1) cov_decisive++;
+
+    r = race_predict(pre, kind, target, chosen, result);
+    case (kind)
+      RACE_PROBE: begin
+        if (allowed[0] == ORDER_DROPPED) cov_probe_dropped++;
+        else if (row_way(r, RACE_FILL_ID) == row_way(pre, target)) cov_probe_before++;
+      end
+      RACE_SCAN: begin
+        if (allowed[0] == ORDER_DROPPED) cov_scan_dropped++;
+        else if (row_way(r, RACE_FILL_ID) == row_way(pre, target) && found[RACE_FILL_ID])
+          cov_scan_taken++;
+        else cov_scan_missed++;
+      end
+      RACE_ALL: begin
+        if (allowed[0] == ORDER_DROPPED) cov_all_dropped++;
+        else cov_all_kept++;
+      end
+      default: ;
+    endcase
+    race_pin_check(set, name, rows_after[chosen], kind == RACE_SCAN && pre.pinned[row_way(
+                   pre, target)]);
+  endtask
+
+  // fills of one set on consecutive cycles, optionally at the forced level behind a lookup stream
+  task automatic race_fill_run(int count, bit forced, int ways, int touches, int pins);
+    int set;
+    row_t r;
+    row_t check;
+    int unsigned start;
+    int first_fill;
+    int result;
+    int level_seen = 0;
+    bit [31:0] found;
+    string name;
+
+    next_race_set(set);
+    race_start(set, ways, touches, pins, r);
+    name = $sformatf("fill run %0d (set %0d, %0d fills%s)", race_runs, set, count,
+                     forced ? ", forced" : "");
+    race_runs++;
+    wait_quiet();
+    start = cycle + 8;
+    if (forced) begin
+      // misses of another context hold the SRAM, so only forced fills are written
+      for (int i = 0; i < 44; i++) begin
+        pipe_op_t op = make_lookup(
+            2, 38'h0060_0000 + 38'(i << 9) + 38'(JUNK_SET + 8), acc(0, 0, 0), i % 4, i / 4
+        );
+        op.pred = '0;
+        op.pred.idx = 2;
+        op.pred.seen_4k = 1'b1;
+        send(op);
+      end
+      for (int k = 0; k < int'(TLB_FILLQ_DEPTH) + 2; k++)
+      fill(2, make_entry(
+           2,
+           38'h0070_0000 + 38'((race_runs * 16 + k) << 9) + 38'(JUNK_SET + k % 8),
+           PAGE_4K,
+           36'h0_7700_0 + 36'(k)
+           ), start + 4 + k);
+      start += 4 + TLB_FILLQ_DEPTH + 2;
+    end
+    for (int k = 0; k < count; k++) begin
+      race_ctx[RACE_FILL_ID+2+k] = 0;
+      fill(0, race_entry(set, RACE_FILL_ID + 2 + k), start + k);
+      r = row_fill(r, RACE_FILL_ID + 2 + k);
+    end
+    while (cycle < start + count + 2) begin
+      if (fill_in.valid && fill_level > level_seen) level_seen = fill_level;
+      tick();
+    end
+    wait_quiet();
+
+    first_fill = fill_cycle_of(race_entry(set, RACE_FILL_ID + 2));
+    for (int k = 1; k < count; k++)
+      if (fill_cycle_of(race_entry(set, RACE_FILL_ID + 2 + k)) != first_fill + k)
+        fail($sformatf("%s: fill %0d not on the cycle after the one before", name, k));
+
+    // every entry found or not as the sequential victim rule says
+    race_fill_one(set, RACE_FILL_ID + 1);
+    r = row_fill(r, RACE_FILL_ID + 1);
+    check = r;
+    found = '0;
+    for (int id = 0; id < RACE_FILL_ID + 2 + count; id++) begin
+      if (id >= 4 && id < RACE_FILL_ID + 1) continue;
+      race_access(set, id, 0, result);
+      if ((result != 0) != (row_way(check, id) >= 0))
+        fail($sformatf(
+             "%s: entry %0d %s, start with %0d ways and %0d pins",
+             name,
+             id,
+             result ? "found" : "missing",
+             ways,
+             pins
+             ));
+      void'(row_access(r, id, 0));
+    end
+    race_pin_check(set, name, r, 0);
+
+    if (count == 2) cov_fill_pairs++;
+    else cov_fill_runs++;
+    if (forced && level_seen >= int'(TLB_FILLQ_DEPTH) - 2) cov_forced_runs++;
+    if ($test$plusargs("race_trace")) $display("race_trace %s level %0d", name, level_seen);
+  endtask
+
+  // the first lookup offset that finds a lone fill places the write
+  task automatic race_calibrate();
+    int set;
+    int first_hit = -1;
+    bit last_hit = 0;
+    int unsigned seq;
+    int unsigned start;
+    int result;
+    for (int lead = -1; lead <= 7; lead++) begin
+      int offset;
+      next_race_set(set);
+      wait_quiet();
+      read_log.delete();
+      start = cycle + 8;
+      seq   = op_seq + 1;
+      fill(0, race_entry(set, 0), start);
+      while (cycle < start + lead) tick();
+      send(race_op(set, 0, 0));
+      wait_quiet();
+      fill_lag = fill_cycle_of(race_entry(set, 0)) - int'(start);
+      op_lag   = int'(records[seq].accept) - int'(start + lead);
+      offset   = int'(records[seq].accept) - fill_cycle_of(race_entry(set, 0));
+      result   = race_result(seq);
+      if (read_log.size() > 0 && read_lag < 0)
+        read_lag = int'(read_log[0]) - int'(records[seq].accept);
+      if (result != 0 && first_hit < 0) first_hit = offset;
+      if (result == 0 && last_hit)
+        fail($sformatf(
+             "fill races: lookup %0d cycles after a lone fill missed after an earlier one hit",
+             offset
+             ));
+      last_hit = (result != 0);
+    end
+    fill_delay = first_hit;
+    $display("fill races: a lone fill is found by a lookup accepted %0d cycles later", fill_delay);
+    if (fill_delay < 1 || fill_delay > 6)
+      fail($sformatf("fill races: fill seen after %0d cycles", fill_delay));
+    if (read_lag < 0) fail("fill races: no SRAM read seen for a lookup");
+  endtask
+
+  task automatic test_fill_races();
+    race_set = RACE_SETS;
+    race_calibrate();
+
+    // hits and pins around the write
+    for (int lead = fill_delay - 6; lead <= fill_delay + 1; lead++) begin
+      race_run(RACE_TOUCH, 4, 0, 0, lead);
+      race_run(RACE_TOUCH, 4, 3, $urandom_range(1), lead);
+      race_run(RACE_PIN, 4, 0, 0, lead);
+      race_run(RACE_PIN, 4, 2, 1, lead);
+      race_run(RACE_PIN, 4, 1, 2, lead);
+      race_run(RACE_TOUCH, 3, 2, 0, lead);
+    end
+
+    // invalidations around the write
+    for (int lead = -2; lead <= 5; lead++) begin
+      race_run(RACE_PROBE, 4, 2, $urandom_range(2), lead);
+      race_run(RACE_PROBE, 3, 1, 0, lead);
+      race_run(RACE_ALL, 4, 1, 1, lead);
+    end
+    race_run(RACE_SCAN, 4, 1, 2, -1);
+    race_run(RACE_SCAN, 4, 2, 1, 0);
+    for (int i = 0; i < 10; i++) race_run(RACE_SCAN, 4, 2, 2 - i % 3, $urandom_range(1, 700));
+
+    // fills of one set back to back
+    for (int i = 0; i < 6; i++) race_fill_run(2, 0, 3 + i % 2, i % 3, i % 3);
+    for (int count = 3; count <= 8; count++) race_fill_run(count, 0, 4, 2, count % 3);
+    for (int i = 0; i < 4; i++) race_fill_run(2 + 2 * i, 1, 4, 1, i % 3);
+    end_phase_checks("fill races");
+  endtask
+
+  task automatic random_fill_races(int unsigned runs);
+    race_set = RACE_SETS;
+    repeat (runs) begin
+      int pick_kind = $urandom_range(99);
+      int ways = $urandom_range(3, 4);
+      int touches = $urandom_range(3);
+      int pins = $urandom_range(2);
+      if (pick_kind < 30)
+        race_run(RACE_TOUCH, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
+      else if (pick_kind < 55)
+        race_run(RACE_PIN, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
+      else if (pick_kind < 68) race_run(RACE_PROBE, ways, touches, pins, $urandom_range(0, 6) - 1);
+      else if (pick_kind < 76) race_run(RACE_ALL, ways, touches, pins, $urandom_range(0, 5) - 1);
+      else if (pick_kind < 80) race_run(RACE_SCAN, ways, touches, pins, $urandom_range(1, 700));
+      else if (pick_kind < 92) race_fill_run($urandom_range(2, 8), 0, ways, touches, pins);
+      else race_fill_run($urandom_range(2, 8), 1, ways, touches, pins);
+    end
+    end_phase_checks("random fill races");
+  endtask
+
+  task automatic report_fill_races();
+    string names[$];
+    int unsigned counts[$];
+    names = '{
+        "touch two before the write",
+        "touch in the victim cycle",
+        "touch in the write cycle",
+        "touch that moves the write",
+        "touch after the write",
+        "pin two before the write",
+        "pin in the victim cycle",
+        "pin in the write cycle",
+        "pin that moves the write",
+        "pin after the write",
+        "refused pin",
+        "pin freed by a scan clear",
+        "probe clear taken by the fill",
+        "probe clear in the victim cycle",
+        "fill dropped by a probe",
+        "scan clear taken by the fill",
+        "scan clear behind the fill",
+        "fill dropped by a scan",
+        "fill kept after invalidate-all",
+        "fill dropped by invalidate-all",
+        "fill pairs",
+        "fill runs",
+        "forced fill runs",
+        "races decided by one order"
+    };
+    counts = '{
+        cov_touch[0],
+        cov_touch[1],
+        cov_touch[2],
+        cov_touch[3],
+        cov_touch[4],
+        cov_pin[0],
+        cov_pin[1],
+        cov_pin[2],
+        cov_pin[3],
+        cov_pin[4],
+        cov_pin_refused,
+        cov_pin_count_freed,
+        cov_probe_before,
+        cov_probe_victim_cycle,
+        cov_probe_dropped,
+        cov_scan_taken,
+        cov_scan_missed,
+        cov_scan_dropped,
+        cov_all_kept,
+        cov_all_dropped,
+        cov_fill_pairs,
+        cov_fill_runs,
+        cov_forced_runs,
+        cov_decisive
+    };
+    $display("fill races: %0d runs", race_runs);
+    foreach (names[i]) begin
+      $display("fill races: %-34s %0d", names[i], counts[i]);
+      if (counts[i] == 0) fail($sformatf("fill races: never reached: %s", names[i]));
+    end
+  endtask
+
   task automatic run_random(int unsigned ops, bit with_reset);
     int unsigned which;
     int unsigned issued = 0;
@@ -1919,6 +2654,8 @@ module lgn_main_tlb_ind_tb;
     test_fill_queue();
     test_invalidation();
     test_plru();
+    test_fill_races();
+    random_fill_races(60);
     run_random(3000, 1);
     run_random(3000, 0);
 
@@ -1930,6 +2667,7 @@ module lgn_main_tlb_ind_tb;
     $display(
         "main TLB: %0d second-probe hits placed within a range of cycles, %0d optional hits without an update",
         stat_loose_hits, stat_optional_hits);
+    report_fill_races();
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
