@@ -1805,11 +1805,16 @@ module lgn_main_tlb_ind_tb;
   } race_order_e;
 
   localparam int RACE_FILL_ID = 8;
+  localparam int ALIAS_4K_ID = 6;
+  localparam int ALIAS_2M_ID = 7;
   localparam int RACE_CHECK_ID = 15;
   localparam int RACE_SETS = 480;
   localparam int JUNK_SET = 496;
 
+  typedef int race_ids_t[$];
+
   int race_set = 0;
+  bit scan_stream = 0;
   int race_slot = 0;
   int race_ctx[32];
   int fill_delay = -1;
@@ -1830,12 +1835,16 @@ module lgn_main_tlb_ind_tb;
   int unsigned cov_scan_taken = 0;
   int unsigned cov_scan_missed = 0;
   int unsigned cov_scan_dropped = 0;
+  int unsigned cov_scan_full = 0;
   int unsigned cov_all_kept = 0;
   int unsigned cov_all_dropped = 0;
   int unsigned cov_fill_pairs = 0;
   int unsigned cov_fill_runs = 0;
   int unsigned cov_forced_runs = 0;
   int unsigned cov_decisive = 0;
+  int unsigned cov_double_victim = 0;
+  int unsigned cov_double_early = 0;
+  int unsigned cov_double_decisive = 0;
   int unsigned race_runs = 0;
 
   always @(posedge clk) begin
@@ -1940,7 +1949,21 @@ module lgn_main_tlb_ind_tb;
     return 0;
   endfunction
 
+  // both probes of an address invalidation at this page read the same set
+  function automatic logic [TAG_VPN_W-1:0] race_alias_vpn(int set);
+    return 38'h0080_0000 + 38'(set << 9) + 38'(set);
+  endfunction
+
   function automatic tlb_entry_t race_entry(int set, int id);
+    tlb_entry_t e;
+    if (id == ALIAS_4K_ID)
+      return make_entry(0, race_alias_vpn(set), PAGE_4K, 36'h0_d000_0 + 36'(set));
+    if (id == ALIAS_2M_ID) begin
+      // no fetch, so a fetch of the 4 KiB page never finds the 2 MiB entry
+      e = make_entry(0, race_alias_vpn(set), PAGE_2M, 36'h0_8000_0 + 36'(set << 9));
+      e.perm.x = 1'b0;
+      return e;
+    end
     return make_entry(
         race_ctx[id],
         38'h0010_0000 + 38'(id << 9) + 38'(set),
@@ -1951,12 +1974,23 @@ module lgn_main_tlb_ind_tb;
 
   function automatic pipe_op_t race_op(int set, int id, bit pin);
     pipe_op_t op = make_lookup(
-        race_ctx[id], race_entry(set, id).vpn, acc(0, 0, 0), 1 + race_slot / 16, race_slot % 16, pin
+        race_ctx[id],
+        race_entry(
+            set, id
+        ).vpn,
+        acc(
+            0, id == ALIAS_4K_ID, 0
+        ),
+        1 + race_slot / 16,
+        race_slot % 16,
+        pin
     );
     race_slot = (race_slot + 1) % 48;
     op.pred = '0;
     op.pred.idx = CTX_IDX_W'(race_ctx[id]);
     op.pred.seen_4k = 1'b1;
+    op.pred.seen_2m = (id == ALIAS_2M_ID);
+    op.pred.first_2m = (id == ALIAS_2M_ID);
     return op;
   endfunction
 
@@ -2008,23 +2042,31 @@ module lgn_main_tlb_ind_tb;
     foreach (race_ctx[i]) race_ctx[i] = 0;
   endtask
 
+  function automatic race_ids_t first_ids(int ways);
+    race_ids_t ids;
+    for (int id = 0; id < ways; id++) ids.push_back(id);
+    return ids;
+  endfunction
+
   // start state from fills into an empty set, then hits and pins
-  task automatic race_start(int set, int ways, int touches, int pins, output row_t r);
+  task automatic race_start(int set, race_ids_t ids, int touches, int pins, output row_t r,
+                            input int pin_first = -1);
     int result;
     r = '{default: 0};
-    for (int id = 0; id < ways; id++) begin
-      race_fill_one(set, id);
-      r = row_fill(r, id);
+    foreach (ids[i]) begin
+      race_fill_one(set, ids[i]);
+      r = row_fill(r, ids[i]);
     end
     repeat (touches) begin
-      int id = $urandom_range(ways - 1);
+      int id = ids[$urandom_range(ids.size()-1)];
       race_access(set, id, 0, result);
       if (result != row_access(r, id, 0))
         fail($sformatf("race set %0d: start hit %0d missed", set, id));
     end
     for (int k = 0; k < pins; k++) begin
       int id;
-      do id = $urandom_range(ways - 1); while (r.pinned[row_way(r, id)]);
+      if (k == 0 && pin_first >= 0) id = pin_first;
+      else do id = ids[$urandom_range(ids.size()-1)]; while (r.pinned[row_way(r, id)]);
       race_access(set, id, 1, result);
       if (result != row_access(r, id, 1))
         fail($sformatf("race set %0d: start pin %0d answered %0d", set, id, result));
@@ -2072,6 +2114,7 @@ module lgn_main_tlb_ind_tb;
 
   // an update of a fresh set and a fill of it, lead cycles apart
   task automatic race_run(race_kind_e kind, int ways, int touches, int pins, int lead);
+    int scan_id = -1;
     int set;
     row_t pre;
     row_t r;
@@ -2091,6 +2134,7 @@ module lgn_main_tlb_ind_tb;
     bit [31:0] want_first[4];
     row_t rows_after[4];
     race_order_e chosen;
+    bit fits;
     bit lookup_first;
     int last_id;
     int first_order[$];
@@ -2100,8 +2144,13 @@ module lgn_main_tlb_ind_tb;
     string name;
 
     next_race_set(set);
-    if (kind == RACE_SCAN) race_ctx[ways-1-$urandom_range(ways-1)] = 4;
-    race_start(set, ways, touches, pins, pre);
+    if (kind == RACE_SCAN) begin
+      scan_id = $urandom_range(ways - 1);
+      race_ctx[scan_id] = 4;
+    end
+
+    // with two pins the entry to be cleared holds one of them, so the clear must free it
+    race_start(set, first_ids(ways), touches, pins, pre, (pins == 2) ? scan_id : -1);
     begin
       int way;
       do
@@ -2135,7 +2184,22 @@ module lgn_main_tlb_ind_tb;
       endcase
       while (cycle < start) tick();
       send_inval(iv);
-      fill(0, fill_entry, start + op_lag + lead - fill_lag);
+      if (kind == RACE_SCAN && scan_stream) begin
+        // queued fills wait for the scan, so fills of another context hold the queue at the forced level
+        for (int k = 0; k < 60; k++) begin
+          int unsigned due = start + op_lag + 1 + k + k / 2 - fill_lag;
+          if (k == lead) fill(0, fill_entry, due);
+          else
+            fill(2, make_entry(
+                 2,
+                 38'h0078_0000 + 38'((race_runs * 64 + k) << 9) + 38'(JUNK_SET + k % 8),
+                 PAGE_4K,
+                 36'h0_7800_0 + 36'(k)
+                 ), due);
+        end
+      end else begin
+        fill(0, fill_entry, start + op_lag + lead - fill_lag);
+      end
     end
     wait_quiet();
     fill_at = fill_cycle_of(fill_entry);
@@ -2173,6 +2237,8 @@ module lgn_main_tlb_ind_tb;
       end else if (kind == RACE_SCAN) begin
         allowed.push_back(ORDER_BEFORE);
         allowed.push_back(ORDER_AFTER);
+        // at the forced level a fill that meets a full queue and a due scan step is dropped
+        if (scan_stream) allowed.push_back(ORDER_DROPPED);
       end else begin
         // the write waits for the probe reads, and either read may be the one of the entry's set
         int first_read, reads, write;
@@ -2236,11 +2302,14 @@ module lgn_main_tlb_ind_tb;
           pre,
           seen_result
       );
-    if (!has_order(
-            matched, allowed[0]
-        ) && !(allowed.size() > 1 && has_order(
-            matched, allowed[1]
-        ))) begin
+    chosen = ORDER_DROPPED;
+    fits   = 0;
+    foreach (allowed[i])
+      if (!fits && has_order(matched, allowed[i])) begin
+        chosen = allowed[i];
+        fits   = 1;
+      end
+    if (!fits) begin
       fail($sformatf(
            "%s: update accepted in cycle %0d, fill in cycle %0d (delta %0d), allowed %p, result %0d, entries %b then %b, fit %p, start %p",
            name,
@@ -2256,7 +2325,6 @@ module lgn_main_tlb_ind_tb;
            ));
       return;
     end
-    chosen = has_order(matched, allowed[0]) ? allowed[0] : allowed[1];
     if (allowed.size() == 1 && matched.size() == 1) cov_decisive++;
 
     r = race_predict(pre, kind, target, chosen, result);
@@ -2267,9 +2335,9 @@ module lgn_main_tlb_ind_tb;
       end
       RACE_SCAN: begin
         if (allowed[0] == ORDER_DROPPED) cov_scan_dropped++;
-        else if (row_way(r, RACE_FILL_ID) == row_way(pre, target) && found[RACE_FILL_ID])
-          cov_scan_taken++;
-        else cov_scan_missed++;
+        else if (chosen == ORDER_DROPPED) cov_scan_full++;
+        else if (!has_order(matched, ORDER_AFTER)) cov_scan_taken++;
+        else if (!has_order(matched, ORDER_BEFORE)) cov_scan_missed++;
       end
       RACE_ALL: begin
         if (allowed[0] == ORDER_DROPPED) cov_all_dropped++;
@@ -2279,6 +2347,151 @@ module lgn_main_tlb_ind_tb;
     endcase
     race_pin_check(set, name, rows_after[chosen], kind == RACE_SCAN && pre.pinned[row_way(
                    pre, target)]);
+  endtask
+
+  // two clears of one set, in known order relative to the write (negative before it, 0 in it)
+  function automatic row_t race_clears(row_t pre, int first_id, int first_time, int second_id,
+                                       int second_time);
+    row_t r = pre;
+    row_t touched;
+    int   way;
+    if (first_time < 0) r = row_clear(r, first_id);
+    if (second_time < 0) r = row_clear(r, second_id);
+    way = row_victim(r);
+    if (first_time == 0 && row_way(r, first_id) != way) r = row_clear(r, first_id);
+    if (second_time == 0 && row_way(r, second_id) != way) r = row_clear(r, second_id);
+    touched = row_touch(r, way);
+    r.id[way] = RACE_FILL_ID;
+    r.valid[way] = 1'b1;
+    r.pinned[way] = 1'b0;
+    r.plru = touched.plru;
+    if (first_time > 0) r = row_clear(r, first_id);
+    if (second_time > 0) r = row_clear(r, second_id);
+    return r;
+  endfunction
+
+  // an address invalidation whose two probes each clear one way of the fill's set
+  task automatic race_double(int lead, int touches, int pins);
+    int set;
+    row_t pre;
+    row_t r;
+    race_ids_t ids;
+    tlb_entry_t fill_entry;
+    int unsigned start;
+    int accept;
+    int fill_at;
+    int first_read;
+    int reads;
+    int write;
+    int result;
+    bit dropped;
+    bit [31:0] found_first;
+    bit [31:0] found;
+    bit [31:0] want_first[3];
+    bit [31:0] want[3];
+    row_t rows_after[3];
+    int first_order[$];
+    int last_order[$];
+    int fit = -1;
+    string name;
+
+    next_race_set(set);
+    ids = '{0, 1, ALIAS_4K_ID, ALIAS_2M_ID};
+    ids.shuffle();
+    race_start(set, ids, touches, pins, pre);
+    fill_entry = race_entry(set, RACE_FILL_ID);
+    name = $sformatf("race %0d (set %0d, two probes, lead %0d)", race_runs, set, lead);
+    race_runs++;
+
+    wait_quiet();
+    read_log.delete();
+    start = cycle + 8;
+    while (cycle < start) tick();
+    send_inval(make_inval(INV_VA, 1, 0, 0, race_alias_vpn(set)));
+    fill(0, fill_entry, start + op_lag + lead - fill_lag);
+    wait_quiet();
+    fill_at = fill_cycle_of(fill_entry);
+    accept  = int'(invals[$].accept);
+    dropped = fill_at <= int'(last_pass_cycle);
+    probe_reads(accept, first_read, reads);
+    write = fill_at + fill_delay - 1;
+    while (write >= first_read && write < first_read + reads) write++;
+    if (reads != 2) begin
+      fail($sformatf("%s: %0d probe reads, two expected", name, reads));
+      return;
+    end
+
+    ids.push_back(RACE_FILL_ID);
+    first_order = ids;
+    first_order.shuffle();
+    found_first = '0;
+    foreach (first_order[i]) begin
+      race_access(set, first_order[i], 0, result);
+      found_first[first_order[i]] = (result != 0);
+    end
+    race_fill_one(set, RACE_FILL_ID + 1);
+    ids.push_back(RACE_FILL_ID + 1);
+    last_order = ids;
+    last_order.shuffle();
+    found = '0;
+    foreach (last_order[i]) begin
+      race_access(set, last_order[i], 0, result);
+      found[last_order[i]] = (result != 0);
+    end
+
+    // either probe may be the one of the 4 KiB page, and the third row ignores a clear one cycle before the write
+    for (int k = 0; k < 3; k++) begin
+      int time_4k = first_read + 1 + (k % 2) - write;
+      int time_2m = first_read + 2 - (k % 2) - write;
+      if (k == 2) begin
+        if (time_4k == -1) time_4k = 0;
+        else if (time_2m == -1) time_2m = 0;
+      end
+      if (dropped) r = row_clear(row_clear(pre, ALIAS_4K_ID), ALIAS_2M_ID);
+      else r = race_clears(pre, ALIAS_4K_ID, time_4k, ALIAS_2M_ID, time_2m);
+      want_first[k] = row_found(r, RACE_FILL_ID);
+      foreach (first_order[i]) void'(row_access(r, first_order[i], 0));
+      r = row_fill(r, RACE_FILL_ID + 1);
+      want[k] = row_found(r, RACE_FILL_ID + 1);
+      rows_after[k] = r;
+      if (k < 2 && fit < 0 && want_first[k] == found_first && want[k] == found) fit = k;
+    end
+    if ($test$plusargs("race_trace"))
+      $display(
+          "race_trace %s reads %0d write %0d dropped %0d fit %0d pre %p",
+          name,
+          first_read,
+          write,
+          dropped,
+          fit,
+          pre
+      );
+    if (fit < 0) begin
+      fail($sformatf(
+           "%s: probes read in cycles %0d and %0d, fill written in cycle %0d, entries %b then %b, expected %b then %b or %b then %b, start %p",
+           name,
+           first_read,
+           first_read + 1,
+           write,
+           found_first,
+           found,
+           want_first[0],
+           want[0],
+           want_first[1],
+           want[1],
+           pre
+           ));
+      return;
+    end
+
+    if (!dropped && first_read + 2 == write) cov_double_victim++;
+    if (!dropped && (first_read + 2 == write || first_read + 3 == write) &&
+        (want_first[2] != want_first[0] ||
+                                                 want[2] != want[0]) &&
+        (want_first[2] != want_first[1] || want[2] != want[1]))
+      cov_double_decisive++;
+    if (!dropped && first_read + 3 == write) cov_double_early++;
+    race_pin_check(set, name, rows_after[fit], 0);
   endtask
 
   // fills of one set on consecutive cycles, optionally at the forced level behind a lookup stream
@@ -2294,7 +2507,7 @@ module lgn_main_tlb_ind_tb;
     string name;
 
     next_race_set(set);
-    race_start(set, ways, touches, pins, r);
+    race_start(set, first_ids(ways), touches, pins, r);
     name = $sformatf("fill run %0d (set %0d, %0d fills%s)", race_runs, set, count,
                      forced ? ", forced" : "");
     race_runs++;
@@ -2423,9 +2636,19 @@ module lgn_main_tlb_ind_tb;
       race_run(RACE_PROBE, 3, 1, 0, lead);
       race_run(RACE_ALL, 4, 1, 1, lead);
     end
+    for (int lead = -1; lead <= 5; lead++) begin
+      race_double(lead, $urandom_range(3), 0);
+      race_double(lead, $urandom_range(3), $urandom_range(1, 2));
+    end
+    for (int i = 0; i < 12; i++) race_double(2 + i % 3, $urandom_range(3), i % 3);
     race_run(RACE_SCAN, 4, 1, 2, -1);
     race_run(RACE_SCAN, 4, 2, 1, 0);
-    for (int i = 0; i < 10; i++) race_run(RACE_SCAN, 4, 2, 2 - i % 3, $urandom_range(1, 700));
+    // the scan step of a set cannot be seen, so fills go in early and at random points of the scan
+    for (int i = 0; i < 12; i++)
+      race_run(RACE_SCAN, 4, 2, 2 - i % 3, (i < 6) ? 1 + 2 * i : $urandom_range(1, 700));
+    scan_stream = 1;
+    for (int i = 0; i < 8; i++) race_run(RACE_SCAN, 3 + i % 2, 2, 2 - i % 3, 8 + 4 * i);
+    scan_stream = 0;
 
     // fills of one set back to back
     for (int i = 0; i < 6; i++) race_fill_run(2, 0, 3 + i % 2, i % 3, i % 3);
@@ -2445,10 +2668,15 @@ module lgn_main_tlb_ind_tb;
         race_run(RACE_TOUCH, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
       else if (pick_kind < 55)
         race_run(RACE_PIN, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
+      else if (pick_kind < 62) race_double($urandom_range(0, 5), touches, pins);
       else if (pick_kind < 68) race_run(RACE_PROBE, ways, touches, pins, $urandom_range(0, 6) - 1);
       else if (pick_kind < 76) race_run(RACE_ALL, ways, touches, pins, $urandom_range(0, 5) - 1);
-      else if (pick_kind < 80) race_run(RACE_SCAN, ways, touches, pins, $urandom_range(1, 700));
-      else if (pick_kind < 92) race_fill_run($urandom_range(2, 8), 0, ways, touches, pins);
+      else if (pick_kind < 80) begin
+        scan_stream = $urandom_range(1);
+        race_run(RACE_SCAN, ways, touches, pins, scan_stream ? $urandom_range(8, 40
+                 ) : $urandom_range(1, 100));
+        scan_stream = 0;
+      end else if (pick_kind < 92) race_fill_run($urandom_range(2, 8), 0, ways, touches, pins);
       else race_fill_run($urandom_range(2, 8), 1, ways, touches, pins);
     end
     end_phase_checks("random fill races");
@@ -2481,7 +2709,10 @@ module lgn_main_tlb_ind_tb;
         "fill pairs",
         "fill runs",
         "forced fill runs",
-        "races decided by one order"
+        "races decided by one order",
+        "two probes, victim and write cycles",
+        "two probes, two cycles before the write",
+        "two probes, lost forward ruled out"
     };
     counts = '{
         cov_touch[0],
@@ -2507,9 +2738,13 @@ module lgn_main_tlb_ind_tb;
         cov_fill_pairs,
         cov_fill_runs,
         cov_forced_runs,
-        cov_decisive
+        cov_decisive,
+        cov_double_victim,
+        cov_double_early,
+        cov_double_decisive
     };
-    $display("fill races: %0d runs", race_runs);
+    $display("fill races: %0d runs, %0d racing fills dropped by a full queue during a scan",
+             race_runs, cov_scan_full);
     foreach (names[i]) begin
       $display("fill races: %-34s %0d", names[i], counts[i]);
       if (counts[i] == 0) fail($sformatf("fill races: never reached: %s", names[i]));
