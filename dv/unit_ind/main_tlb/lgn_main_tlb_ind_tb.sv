@@ -1806,6 +1806,7 @@ module lgn_main_tlb_ind_tb;
 
   localparam int RACE_FILL_ID = 8;
   localparam int ALIAS_4K_ID = 6;
+  localparam int SECOND_FILL_ID = 10;
   localparam int ALIAS_2M_ID = 7;
   localparam int RACE_CHECK_ID = 15;
   localparam int RACE_SETS = 480;
@@ -1818,6 +1819,8 @@ module lgn_main_tlb_ind_tb;
   int race_slot = 0;
   int race_ctx[32];
   int fill_delay = -1;
+  int second_delay = -1;
+  bit hit_victim = 0;
   int fill_lag = 0;
   int op_lag = 0;
   int read_lag = -1;
@@ -1843,6 +1846,10 @@ module lgn_main_tlb_ind_tb;
   int unsigned cov_forced_runs = 0;
   int unsigned cov_decisive = 0;
   int unsigned cov_double_victim = 0;
+  int unsigned cov_pin_victim_write = 0;
+  int unsigned cov_two_first_write = 0;
+  int unsigned cov_two_second_write = 0;
+  int unsigned cov_two_after = 0;
   int unsigned cov_double_early = 0;
   int unsigned cov_double_decisive = 0;
   int unsigned race_runs = 0;
@@ -1917,29 +1924,62 @@ module lgn_main_tlb_ind_tb;
     return r;
   endfunction
 
+  // the fill chooses from the row before the update, then wins its own way and the PLRU bits
+  function automatic row_t race_same(row_t pre, race_kind_e kind, int target, int fill_id,
+                                     output int result);
+    row_t r;
+    row_t victim_row;
+    int way = row_way(pre, target);
+    bit [3:0] held = '0;
+    int victim;
+    r = row_update(pre, kind, target, result);
+    if (kind == RACE_PIN && result == 1 && !pre.pinned[way]) held[way] = 1'b1;
+    victim = row_victim(pre, held);
+    r.id[victim] = fill_id;
+    r.valid[victim] = 1'b1;
+    r.pinned[victim] = 1'b0;
+    victim_row = row_touch(pre, victim);
+    r.plru = victim_row.plru;
+    return r;
+  endfunction
+
+  // a hit or PIN against two fills of its set, all placed in lookup-accept time
+  function automatic row_t race_sequence(row_t pre, race_kind_e kind, int target, int compare,
+                                         int first_write, int second_write, bit pin_before,
+                                         output int result);
+    row_t r = pre;
+    bit done = 0;
+    int writes[2];
+    int fill_ids[2];
+    writes   = '{first_write, second_write};
+    fill_ids = '{RACE_FILL_ID, SECOND_FILL_ID};
+    result   = -1;
+    for (int j = 0; j < 2; j++) begin
+      if (!done && compare < writes[j]) begin
+        r = row_update(r, kind, target, result);
+        done = 1;
+      end
+      if (!done && compare == writes[j]) begin
+        if (pin_before) r = row_fill(row_update(r, kind, target, result), fill_ids[j]);
+        else r = race_same(r, kind, target, fill_ids[j], result);
+        done = 1;
+      end else begin
+        r = row_fill(r, fill_ids[j]);
+      end
+    end
+    if (!done) r = row_update(r, kind, target, result);
+    return r;
+  endfunction
+
   // the set after an update and a fill that meet in the given order
   function automatic row_t race_predict(row_t pre, race_kind_e kind, int target, race_order_e order,
                                         output int result);
     row_t r = pre;
     case (order)
       ORDER_DROPPED: r = row_update(r, kind, target, result);
-      ORDER_BEFORE:  r = row_fill(row_update(r, kind, target, result), RACE_FILL_ID);
-      ORDER_AFTER:   r = row_update(row_fill(r, RACE_FILL_ID), kind, target, result);
-      default: begin
-        // the fill chooses from the row before the update, then wins its own way and the PLRU bits
-        int way = row_way(pre, target);
-        bit [3:0] held = '0;
-        int victim;
-        row_t victim_row;
-        r = row_update(pre, kind, target, result);
-        if (kind == RACE_PIN && result == 1 && !pre.pinned[way]) held[way] = 1'b1;
-        victim = row_victim(pre, held);
-        r.id[victim] = RACE_FILL_ID;
-        r.valid[victim] = 1'b1;
-        r.pinned[victim] = 1'b0;
-        victim_row = row_touch(pre, victim);
-        r.plru = victim_row.plru;
-      end
+      ORDER_BEFORE: r = row_fill(row_update(r, kind, target, result), RACE_FILL_ID);
+      ORDER_AFTER: r = row_update(row_fill(r, RACE_FILL_ID), kind, target, result);
+      default: r = race_same(pre, kind, target, RACE_FILL_ID, result);
     endcase
     return r;
   endfunction
@@ -2159,6 +2199,8 @@ module lgn_main_tlb_ind_tb;
              (kind == RACE_PIN && pre.pinned[way] && $urandom_range(
           3
       ) != 0));
+      // a hit or PIN of the way that the fill would take on its own
+      if (hit_victim && (kind == RACE_TOUCH || kind == RACE_PIN)) way = row_victim(pre);
       target = pre.id[way];
     end
     fill_entry = race_entry(set, RACE_FILL_ID);
@@ -2223,6 +2265,14 @@ module lgn_main_tlb_ind_tb;
       end else begin
         allowed.push_back(ORDER_AFTER);
       end
+      if (kind == RACE_PIN && (delta == 0 || delta == 1) && seen_result == 1 && !pre.pinned[row_way(
+              pre, target
+          )] && row_way(
+              pre, target
+          ) == row_victim(
+              pre
+          ))
+        cov_pin_victim_write++;
       if (delta >= -2 && delta <= 2) begin
         if (kind == RACE_TOUCH) cov_touch[delta+2]++;
         else cov_pin[delta+2]++;
@@ -2494,6 +2544,117 @@ module lgn_main_tlb_ind_tb;
     race_pin_check(set, name, rows_after[fit], 0);
   endtask
 
+  // a hit or PIN of a set that two fills take on consecutive cycles
+  task automatic race_two(race_kind_e kind, int lead, int touches, int pins);
+    int set;
+    row_t pre;
+    row_t r;
+    int target;
+    int unsigned seq;
+    int unsigned start;
+    int unsigned send_at;
+    int accept;
+    int first_write;
+    int second_write;
+    int result;
+    int seen_result;
+    bit [31:0] found;
+    bit [31:0] want[2];
+    row_t rows_after[2];
+    int want_result[2];
+    int fit = -1;
+    race_ids_t ids;
+    tlb_entry_t first_entry;
+    tlb_entry_t second_entry;
+    string name;
+
+    next_race_set(set);
+    race_start(set, first_ids(4), touches, pins, pre);
+    begin
+      int way;
+      do
+      way = $urandom_range(3);
+      while (kind == RACE_PIN && pre.pinned[way] && $urandom_range(
+          3
+      ) != 0);
+      target = pre.id[way];
+    end
+    first_entry = race_entry(set, RACE_FILL_ID);
+    second_entry = race_entry(set, SECOND_FILL_ID);
+    name =
+        $sformatf("race %0d (set %0d, kind %0d, two fills, lead %0d)", race_runs, set, kind, lead);
+    race_runs++;
+
+    wait_quiet();
+    start = cycle + 8;
+    seq   = op_seq + 1;
+    fill(0, first_entry, start);
+    fill(0, second_entry, start + 1);
+    send_at = start + fill_lag + lead - op_lag;
+    while (cycle < send_at) tick();
+    send(race_op(set, target, kind == RACE_PIN));
+    wait_quiet();
+    accept = int'(records[seq].accept);
+    seen_result = race_result(seq);
+
+    // the update's own read moves a write that it meets
+    first_write = fill_cycle_of(first_entry) + fill_delay - 1;
+    second_write = fill_cycle_of(second_entry) + second_delay - 1;
+    if (accept == first_write) first_write++;
+    if (second_write <= first_write) second_write = first_write + 1;
+    if (accept == second_write) second_write++;
+
+    race_fill_one(set, RACE_FILL_ID + 1);
+    ids = '{0, 1, 2, 3, RACE_FILL_ID, RACE_FILL_ID + 1, SECOND_FILL_ID};
+    ids.shuffle();
+    found = '0;
+    foreach (ids[i]) begin
+      race_access(set, ids[i], 0, result);
+      found[ids[i]] = (result != 0);
+    end
+
+    // a PIN in a write cycle may also count as the earlier write
+    for (int v = 0; v < ((kind == RACE_PIN) ? 2 : 1); v++) begin
+      r = race_sequence(pre, kind, target, accept + 1, first_write, second_write, v,
+                        want_result[v]);
+      r = row_fill(r, RACE_FILL_ID + 1);
+      want[v] = row_found(r, SECOND_FILL_ID);
+      rows_after[v] = r;
+      if (fit < 0 && want[v] == found && want_result[v] == seen_result) fit = v;
+    end
+    if ($test$plusargs("race_trace"))
+      $display(
+          "race_trace %s compare %0d writes %0d %0d fit %0d pre %p result %0d",
+          name,
+          accept + 1,
+          first_write,
+          second_write,
+          fit,
+          pre,
+          seen_result
+      );
+    if (fit < 0) begin
+      fail($sformatf(
+           "%s: update compared in cycle %0d, fills written in cycles %0d and %0d, result %0d and entries %b, expected %0d and %b, start %p",
+           name,
+           accept + 1,
+           first_write,
+           second_write,
+           seen_result,
+           found,
+           want_result[0],
+           want[0],
+           pre
+           ));
+      return;
+    end
+
+    if (accept + 1 == first_write) cov_two_first_write++;
+    if (accept + 1 == second_write) cov_two_second_write++;
+    if (accept + 1 > second_write) cov_two_after++;
+    race_pin_check(set, name, rows_after[fit], 0);
+  endtask
+
   // fills of one set on consecutive cycles, optionally at the forced level behind a lookup stream
   task automatic race_fill_run(int count, bit forced, int ways, int touches, int pins);
     int set;
@@ -2611,6 +2772,36 @@ module lgn_main_tlb_ind_tb;
     end
     fill_delay = first_hit;
     $display("fill races: a lone fill is found by a lookup accepted %0d cycles later", fill_delay);
+
+    // the second of two fills on consecutive cycles
+    first_hit = -1;
+    last_hit  = 0;
+    for (int lead = -1; lead <= 7; lead++) begin
+      int offset;
+      next_race_set(set);
+      wait_quiet();
+      start = cycle + 8;
+      seq   = op_seq + 1;
+      fill(0, race_entry(set, 0), start);
+      fill(0, race_entry(set, 1), start + 1);
+      while (cycle < start + 1 + lead) tick();
+      send(race_op(set, 1, 0));
+      wait_quiet();
+      offset = int'(records[seq].accept) - fill_cycle_of(race_entry(set, 1));
+      result = race_result(seq);
+      if (result != 0 && first_hit < 0) first_hit = offset;
+      if (result == 0 && last_hit)
+        fail($sformatf(
+             "fill races: lookup %0d cycles after a second fill missed after an earlier one hit",
+             offset
+             ));
+      last_hit = (result != 0);
+    end
+    second_delay = first_hit;
+    $display("fill races: the second of two fills is found by a lookup accepted %0d cycles later",
+             second_delay);
+    if (second_delay < 1 || second_delay > 8)
+      fail($sformatf("fill races: second fill seen after %0d cycles", second_delay));
     if (fill_delay < 1 || fill_delay > 6)
       fail($sformatf("fill races: fill seen after %0d cycles", fill_delay));
     if (read_lag < 0) fail("fill races: no SRAM read seen for a lookup");
@@ -2628,6 +2819,22 @@ module lgn_main_tlb_ind_tb;
       race_run(RACE_PIN, 4, 2, 1, lead);
       race_run(RACE_PIN, 4, 1, 2, lead);
       race_run(RACE_TOUCH, 3, 2, 0, lead);
+    end
+
+    // hits and pins of the way that the fill would take
+    hit_victim = 1;
+    for (int lead = fill_delay - 3; lead <= fill_delay; lead++) begin
+      race_run(RACE_PIN, 4, $urandom_range(3), 0, lead);
+      race_run(RACE_PIN, 4, $urandom_range(3), 1, lead);
+      race_run(RACE_TOUCH, 4, $urandom_range(3), $urandom_range(1), lead);
+    end
+    hit_victim = 0;
+
+    // hits and pins against two fills of the set on consecutive cycles
+    for (int lead = fill_delay - 4; lead <= fill_delay + 2; lead++) begin
+      race_two(RACE_TOUCH, lead, $urandom_range(3), $urandom_range(1));
+      race_two(RACE_PIN, lead, $urandom_range(3), $urandom_range(2));
+      race_two(RACE_PIN, lead, $urandom_range(3), 0);
     end
 
     // invalidations around the write
@@ -2664,8 +2871,12 @@ module lgn_main_tlb_ind_tb;
       int ways = $urandom_range(3, 4);
       int touches = $urandom_range(3);
       int pins = $urandom_range(2);
-      if (pick_kind < 30)
+      hit_victim = $urandom_range(1);
+      if (pick_kind < 20)
         race_run(RACE_TOUCH, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
+      else if (pick_kind < 30)
+        race_two(pick_kind < 25 ? RACE_TOUCH : RACE_PIN, fill_delay + $urandom_range(0, 7) - 5,
+                 touches, pins);
       else if (pick_kind < 55)
         race_run(RACE_PIN, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
       else if (pick_kind < 62) race_double($urandom_range(0, 5), touches, pins);
@@ -2679,6 +2890,7 @@ module lgn_main_tlb_ind_tb;
       end else if (pick_kind < 92) race_fill_run($urandom_range(2, 8), 0, ways, touches, pins);
       else race_fill_run($urandom_range(2, 8), 1, ways, touches, pins);
     end
+    hit_victim = 0;
     end_phase_checks("random fill races");
   endtask
 
@@ -2712,7 +2924,11 @@ module lgn_main_tlb_ind_tb;
         "races decided by one order",
         "two probes, victim and write cycles",
         "two probes, two cycles before the write",
-        "two probes, lost forward ruled out"
+        "two probes, lost forward ruled out",
+        "pin of the victim way in the write cycle",
+        "update in the first of two writes",
+        "update in the second of two writes",
+        "update after two writes"
     };
     counts = '{
         cov_touch[0],
@@ -2741,7 +2957,11 @@ module lgn_main_tlb_ind_tb;
         cov_decisive,
         cov_double_victim,
         cov_double_early,
-        cov_double_decisive
+        cov_double_decisive,
+        cov_pin_victim_write,
+        cov_two_first_write,
+        cov_two_second_write,
+        cov_two_after
     };
     $display("fill races: %0d runs, %0d racing fills dropped by a full queue during a scan",
              race_runs, cov_scan_full);
