@@ -1847,6 +1847,8 @@ module lgn_main_tlb_ind_tb;
   int unsigned cov_decisive = 0;
   int unsigned cov_double_victim = 0;
   int unsigned cov_pin_victim_write = 0;
+  int unsigned pins_as_earlier = 0;
+  int unsigned pins_in_write = 0;
   int unsigned cov_two_first_write = 0;
   int unsigned cov_two_second_write = 0;
   int unsigned cov_two_after = 0;
@@ -2378,6 +2380,10 @@ module lgn_main_tlb_ind_tb;
     if (allowed.size() == 1 && matched.size() == 1) cov_decisive++;
 
     r = race_predict(pre, kind, target, chosen, result);
+    if (kind == RACE_PIN && allowed.size() == 2) begin
+      if (!has_order(matched, ORDER_SAME)) pins_as_earlier++;
+      else if (!has_order(matched, ORDER_BEFORE)) pins_in_write++;
+    end
     case (kind)
       RACE_PROBE: begin
         if (allowed[0] == ORDER_DROPPED) cov_probe_dropped++;
@@ -2965,6 +2971,8 @@ module lgn_main_tlb_ind_tb;
     };
     $display("fill races: %0d runs, %0d racing fills dropped by a full queue during a scan",
              race_runs, cov_scan_full);
+    $display("fill races: PINs in the write cycle taken as the earlier write %0d, as a merge %0d",
+             pins_as_earlier, pins_in_write);
     foreach (names[i]) begin
       $display("fill races: %-34s %0d", names[i], counts[i]);
       if (counts[i] == 0) fail($sformatf("fill races: never reached: %s", names[i]));
