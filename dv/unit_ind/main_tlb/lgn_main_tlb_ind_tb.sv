@@ -1808,7 +1808,6 @@ module lgn_main_tlb_ind_tb;
   localparam int ALIAS_4K_ID = 6;
   localparam int SECOND_FILL_ID = 10;
   localparam int ALIAS_2M_ID = 7;
-  localparam int RACE_CHECK_ID = 15;
   localparam int RACE_SETS = 480;
   localparam int JUNK_SET = 496;
 
@@ -2670,7 +2669,6 @@ module lgn_main_tlb_ind_tb;
     int first_fill;
     int result;
     int level_seen = 0;
-    bit [31:0] found;
     string name;
 
     next_race_set(set);
@@ -2720,7 +2718,6 @@ module lgn_main_tlb_ind_tb;
     race_fill_one(set, RACE_FILL_ID + 1);
     r = row_fill(r, RACE_FILL_ID + 1);
     check = r;
-    found = '0;
     for (int id = 0; id < RACE_FILL_ID + 2 + count; id++) begin
       if (id >= 4 && id < RACE_FILL_ID + 1) continue;
       race_access(set, id, 0, result);
