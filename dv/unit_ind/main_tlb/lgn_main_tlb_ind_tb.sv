@@ -1847,6 +1847,7 @@ module lgn_main_tlb_ind_tb;
   int unsigned cov_double_victim = 0;
   int unsigned cov_pin_victim_write = 0;
   int unsigned pins_as_earlier = 0;
+  int unsigned cov_victim_decisive = 0;
   int unsigned pins_in_write = 0;
   int unsigned cov_two_first_write = 0;
   int unsigned cov_two_second_write = 0;
@@ -2379,6 +2380,8 @@ module lgn_main_tlb_ind_tb;
     if (allowed.size() == 1 && matched.size() == 1) cov_decisive++;
 
     r = race_predict(pre, kind, target, chosen, result);
+    if ((kind == RACE_TOUCH || kind == RACE_PIN) && delta == -1 && !has_order(matched, ORDER_SAME))
+      cov_victim_decisive++;
     if (kind == RACE_PIN && allowed.size() == 2) begin
       if (!has_order(matched, ORDER_SAME)) pins_as_earlier++;
       else if (!has_order(matched, ORDER_BEFORE)) pins_in_write++;
@@ -2833,6 +2836,14 @@ module lgn_main_tlb_ind_tb;
     end
     hit_victim = 0;
 
+    // more updates in the victim cycle, where a lost forward looks like an update in the write cycle
+    for (int i = 0; i < 24; i++) begin
+      hit_victim = i % 3 == 0;
+      race_run((i % 2) ? RACE_PIN : RACE_TOUCH, 4, $urandom_range(3), $urandom_range(2),
+               fill_delay - 3);
+    end
+    hit_victim = 0;
+
     // hits and pins against two fills of the set on consecutive cycles
     for (int lead = fill_delay - 4; lead <= fill_delay + 2; lead++) begin
       race_two(RACE_TOUCH, lead, $urandom_range(3), $urandom_range(1));
@@ -2931,7 +2942,8 @@ module lgn_main_tlb_ind_tb;
         "pin of the victim way in the write cycle",
         "update in the first of two writes",
         "update in the second of two writes",
-        "update after two writes"
+        "update after two writes",
+        "victim-cycle update unlike a merge"
     };
     counts = '{
         cov_touch[0],
@@ -2964,7 +2976,8 @@ module lgn_main_tlb_ind_tb;
         cov_pin_victim_write,
         cov_two_first_write,
         cov_two_second_write,
-        cov_two_after
+        cov_two_after,
+        cov_victim_decisive
     };
     $display("fill races: %0d runs, %0d racing fills dropped by a full queue during a scan",
              race_runs, cov_scan_full);
