@@ -2015,18 +2015,13 @@ module lgn_main_tlb_ind_tb;
   endfunction
 
   function automatic pipe_op_t race_op(int set, int id, bit pin);
-    pipe_op_t op = make_lookup(
-        race_ctx[id],
-        race_entry(
-            set, id
-        ).vpn,
-        acc(
-            0, id == ALIAS_4K_ID, 0
-        ),
-        1 + race_slot / 16,
-        race_slot % 16,
-        pin
-    );
+    logic [TAG_VPN_W-1:0] vpn = race_entry(set, id).vpn;
+    pipe_op_t op;
+
+    // the 2 MiB entry is looked up in a 4 KiB page that holds no entry, even in set 0
+    if (id == ALIAS_2M_ID) vpn[8:0] = 9'(set + 1);
+    op = make_lookup(race_ctx[id], vpn, acc(0, id == ALIAS_4K_ID, 0), 1 + race_slot / 16,
+                     race_slot % 16, pin);
     race_slot = (race_slot + 1) % 48;
     op.pred = '0;
     op.pred.idx = CTX_IDX_W'(race_ctx[id]);
