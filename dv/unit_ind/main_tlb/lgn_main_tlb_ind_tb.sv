@@ -1848,6 +1848,7 @@ module lgn_main_tlb_ind_tb;
   int unsigned cov_pin_victim_write = 0;
   int unsigned pins_as_earlier = 0;
   int unsigned cov_victim_decisive = 0;
+  int unsigned cov_held_and_merged = 0;
   int unsigned pins_in_write = 0;
   int unsigned cov_two_first_write = 0;
   int unsigned cov_two_second_write = 0;
@@ -2547,6 +2548,142 @@ module lgn_main_tlb_ind_tb;
     race_pin_check(set, name, rows_after[fit], 0);
   endtask
 
+  // two updates of the set on consecutive cycles around one fill, in lookup-accept time
+  function automatic row_t race_updates(row_t pre, race_kind_e kinds[2], int targets[2], int accept,
+                                        int write, bit pin_before, output int results[2]);
+    row_t r = pre;
+    bit   filled = 0;
+    for (int j = 0; j < 2; j++) begin
+      int compare = accept + j + 1;
+      if (!filled && compare == write) begin
+        if (pin_before) r = row_fill(row_update(r, kinds[j], targets[j], results[j]), RACE_FILL_ID);
+        else r = race_same(r, kinds[j], targets[j], RACE_FILL_ID, results[j]);
+        filled = 1;
+      end else begin
+        if (!filled && compare > write) begin
+          r = row_fill(r, RACE_FILL_ID);
+          filled = 1;
+        end
+        r = row_update(r, kinds[j], targets[j], results[j]);
+      end
+    end
+    if (!filled) r = row_fill(r, RACE_FILL_ID);
+    return r;
+  endfunction
+
+  // a hit or PIN held from the victim cycle beside another in the write cycle
+  task automatic race_two_updates(int lead, int touches, int pins);
+    int set;
+    row_t pre;
+    row_t r;
+    race_kind_e kinds[2];
+    int targets[2];
+    int unsigned seq;
+    int unsigned start;
+    int unsigned send_at;
+    int accept;
+    int write;
+    int result;
+    int seen[2];
+    int want_result[2];
+    bit [31:0] found;
+    bit [31:0] want;
+    row_t row_fit;
+    bit fits = 0;
+    race_ids_t ids;
+    tlb_entry_t fill_entry;
+    string name;
+
+    next_race_set(set);
+    race_start(set, first_ids(4), touches, pins, pre);
+    for (int j = 0; j < 2; j++) begin
+      kinds[j]   = $urandom_range(1) ? RACE_PIN : RACE_TOUCH;
+      targets[j] = pre.id[$urandom_range(3)];
+    end
+    fill_entry = race_entry(set, RACE_FILL_ID);
+    name = $sformatf(
+        "race %0d (set %0d, two updates %0d %0d, lead %0d)",
+        race_runs,
+        set,
+        kinds[0],
+        kinds[1],
+        lead
+    );
+    race_runs++;
+
+    wait_quiet();
+    start = cycle + 8;
+    seq   = op_seq + 1;
+    fill(0, fill_entry, start);
+    send_at = start + fill_lag + lead - op_lag;
+    while (cycle < send_at) tick();
+    send(race_op(set, targets[0], kinds[0] == RACE_PIN));
+    send(race_op(set, targets[1], kinds[1] == RACE_PIN));
+    wait_quiet();
+    accept  = int'(records[seq].accept);
+    seen[0] = race_result(seq);
+    seen[1] = race_result(seq + 1);
+    if (int'(records[seq+1].accept) != accept + 1) begin
+      fail($sformatf("%s: second update not accepted in the next cycle", name));
+      return;
+    end
+
+    // each read of a write cycle moves the write by one
+    write = fill_cycle_of(fill_entry) + fill_delay - 1;
+    for (int j = 0; j < 2; j++) if (accept + j == write) write++;
+
+    race_fill_one(set, RACE_FILL_ID + 1);
+    ids = '{0, 1, 2, 3, RACE_FILL_ID, RACE_FILL_ID + 1};
+    ids.shuffle();
+    found = '0;
+    foreach (ids[i]) begin
+      race_access(set, ids[i], 0, result);
+      found[ids[i]] = (result != 0);
+    end
+
+    for (int v = 0; v < 2 && !fits; v++) begin
+      r = race_updates(pre, kinds, targets, accept, write, v, want_result);
+      r = row_fill(r, RACE_FILL_ID + 1);
+      want = row_found(r, RACE_FILL_ID + 1);
+      // only a PIN in the write cycle may count as the earlier write
+      if (v == 1 && !((accept + 1 == write && kinds[0] == RACE_PIN) ||
+                      (accept + 2 == write && kinds[1] == RACE_PIN)))
+        continue;
+      if (want == found && want_result == seen) begin
+        fits = 1;
+        row_fit = r;
+      end
+    end
+    if ($test$plusargs("race_trace"))
+      $display(
+          "race_trace %s accept %0d write %0d fit %0d pre %p results %p",
+          name,
+          accept,
+          write,
+          fits,
+          pre,
+          seen
+      );
+    if (!fits) begin
+      r = race_updates(pre, kinds, targets, accept, write, 0, want_result);
+      fail($sformatf(
+           "%s: updates compared in cycles %0d and %0d, fill written in cycle %0d, results %p and entries %b, expected %p, start %p",
+           name,
+           accept + 1,
+           accept + 2,
+           write,
+           seen,
+           found,
+           want_result,
+           pre
+           ));
+      return;
+    end
+
+    if (accept + 2 == write) cov_held_and_merged++;
+    race_pin_check(set, name, row_fit, 0);
+  endtask
+
   // a hit or PIN of a set that two fills take on consecutive cycles
   task automatic race_two(race_kind_e kind, int lead, int touches, int pins);
     int set;
@@ -2839,6 +2976,10 @@ module lgn_main_tlb_ind_tb;
     end
     hit_victim = 0;
 
+    // two updates on consecutive cycles, the first in the victim cycle and the second in the write cycle
+    for (int i = 0; i < 24; i++)
+      race_two_updates(fill_delay - 5 + i % 6, $urandom_range(3), $urandom_range(2));
+
     // hits and pins against two fills of the set on consecutive cycles
     for (int lead = fill_delay - 4; lead <= fill_delay + 2; lead++) begin
       race_two(RACE_TOUCH, lead, $urandom_range(3), $urandom_range(1));
@@ -2883,6 +3024,8 @@ module lgn_main_tlb_ind_tb;
       hit_victim = $urandom_range(1);
       if (pick_kind < 20)
         race_run(RACE_TOUCH, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
+      else if (pick_kind < 24)
+        race_two_updates(fill_delay + $urandom_range(0, 6) - 6, touches, pins);
       else if (pick_kind < 30)
         race_two(pick_kind < 25 ? RACE_TOUCH : RACE_PIN, fill_delay + $urandom_range(0, 7) - 5,
                  touches, pins);
@@ -2938,7 +3081,8 @@ module lgn_main_tlb_ind_tb;
         "update in the first of two writes",
         "update in the second of two writes",
         "update after two writes",
-        "victim-cycle update unlike a merge"
+        "victim-cycle update unlike a merge",
+        "updates in the victim and write cycles"
     };
     counts = '{
         cov_touch[0],
@@ -2972,7 +3116,8 @@ module lgn_main_tlb_ind_tb;
         cov_two_first_write,
         cov_two_second_write,
         cov_two_after,
-        cov_victim_decisive
+        cov_victim_decisive,
+        cov_held_and_merged
     };
     $display("fill races: %0d runs, %0d racing fills dropped by a full queue during a scan",
              race_runs, cov_scan_full);
