@@ -2571,7 +2571,7 @@ module lgn_main_tlb_ind_tb;
     return r;
   endfunction
 
-  // a hit or PIN held from the victim cycle beside another in the write cycle
+  // two hits or PINs of the set, one in the fill's victim cycle and one in its write cycle
   task automatic race_two_updates(int lead, int touches, int pins);
     int set;
     row_t pre;
