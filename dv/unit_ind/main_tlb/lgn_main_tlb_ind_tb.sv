@@ -2223,6 +2223,9 @@ module lgn_main_tlb_ind_tb;
         default: iv = make_inval(INV_ALL, 0, 0, 0, 0);
       endcase
       while (cycle < start) tick();
+
+      // a hit just ahead of an invalidate-all leaves its update of the set behind it
+      if (kind == RACE_ALL) send(race_op(set, target, 0));
       send_inval(iv);
       if (kind == RACE_SCAN && scan_stream) begin
         // queued fills wait for the scan, so fills of another context hold the queue at the forced level
@@ -2243,7 +2246,10 @@ module lgn_main_tlb_ind_tb;
     end
     wait_quiet();
     fill_at = fill_cycle_of(fill_entry);
-    accept  = records.exists(seq) ? int'(records[seq].accept) : int'(invals[$].accept);
+    accept  = (kind == RACE_TOUCH || kind == RACE_PIN) ? int'(records[seq].accept) :
+        int'(invals[$].accept);
+    if (kind == RACE_ALL && race_result(seq) != 1)
+      fail($sformatf("%s: hit ahead of the invalidate-all answered %0d", name, race_result(seq)));
     if (fill_at < 0) begin
       fail($sformatf("%s: fill not seen", name));
       return;
@@ -2991,7 +2997,7 @@ module lgn_main_tlb_ind_tb;
     for (int lead = -2; lead <= 5; lead++) begin
       race_run(RACE_PROBE, 4, 2, $urandom_range(2), lead);
       race_run(RACE_PROBE, 3, 1, 0, lead);
-      race_run(RACE_ALL, 4, 1, 1, lead);
+      race_run(RACE_ALL, 4, 1, 1, lead + 2);
     end
     for (int lead = -1; lead <= 5; lead++) begin
       race_double(lead, $urandom_range(3), 0);
@@ -3033,7 +3039,7 @@ module lgn_main_tlb_ind_tb;
         race_run(RACE_PIN, ways, touches, pins, fill_delay + $urandom_range(0, 6) - 5);
       else if (pick_kind < 62) race_double($urandom_range(0, 5), touches, pins);
       else if (pick_kind < 68) race_run(RACE_PROBE, ways, touches, pins, $urandom_range(0, 6) - 1);
-      else if (pick_kind < 76) race_run(RACE_ALL, ways, touches, pins, $urandom_range(0, 5) - 1);
+      else if (pick_kind < 76) race_run(RACE_ALL, ways, touches, pins, $urandom_range(0, 7) - 1);
       else if (pick_kind < 80) begin
         scan_stream = $urandom_range(1);
         race_run(RACE_SCAN, ways, touches, pins, scan_stream ? $urandom_range(8, 40
