@@ -170,7 +170,7 @@ module lgn_ptw_formal
   logic lookup_kept;
   logic update_kept;
 
-  assign step_kept = !u_dut.pte_valid || keeps(slots[u_dut.pte_index], u_dut.stepped);
+  assign step_kept = !u_dut.pte_valid || keeps(u_dut.pte_walk, u_dut.stepped);
   assign lookup_kept = !result_valid_i || keeps(
       slots[result_slot_i[$clog2(SLOTS)-1:0]], u_dut.looked_up
   );
@@ -256,7 +256,7 @@ module lgn_ptw_formal
     a_read_waiting :
     assert property (@(posedge clk_i) !initialized ||
         !(read_owed[i] || (u_dut.read_valid && mem_rd.req_tag == MEM_TAG_W'(i)) ||
-          (u_dut.pte_valid && u_dut.pte_slot == MEM_TAG_W'(i))) ||
+          (u_dut.pte_valid && u_dut.pte_hit[i])) ||
         slots[i].state inside {WS_S1_READ_WAIT, WS_S2_READ_WAIT});
 
     a_lookup_waiting :

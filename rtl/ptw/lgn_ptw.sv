@@ -253,10 +253,10 @@ module lgn_ptw
 
   // PTE stage, one read response a cycle
   logic pte_valid;
-  logic [MEM_TAG_W-1:0] pte_slot;
-  logic [SLOT_W-1:0] pte_index;
+  logic [WALK_SLOTS-1:0] pte_hit;
   pte_t pte_data;
   logic pte_err;
+  walk_slot_t pte_walk;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -268,13 +268,23 @@ module lgn_ptw
 
   always_ff @(posedge clk_i) begin
     if (mem_rd.rsp_valid) begin
-      pte_slot <= mem_rd.rsp_tag;
       pte_data <= mem_rd.rsp_data;
       pte_err  <= mem_rd.rsp_err;
+      for (int i = 0; i < WALK_SLOTS; i++) begin
+        pte_hit[i] <= mem_rd.rsp_tag == MEM_TAG_W'(i);
+      end
     end
   end
 
-  assign pte_index = pte_slot[SLOT_W-1:0];
+  // a registered one-hot select keeps the tag decode off the step path
+  always_comb begin
+    pte_walk = '0;
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (pte_hit[i]) begin
+        pte_walk = pte_walk | slot_q[i];
+      end
+    end
+  end
 
   walk_slot_t stepped;
   logic step_fill;
@@ -287,7 +297,7 @@ module lgn_ptw
   logic step_fill_write;
 
   lgn_ptw_step u_step (
-      .slot_i           (slot_q[pte_index]),
+      .slot_i           (pte_walk),
       .pte_i            (pte_data),
       .err_i            (pte_err),
       .slot_o           (stepped),
@@ -305,7 +315,7 @@ module lgn_ptw
   logic wc_fill_load;
   logic wc_fill_valid;
 
-  assign wc_fill_load = pte_valid && step_fill && !slot_q[pte_index].stale && !inval;
+  assign wc_fill_load = pte_valid && step_fill && !pte_walk.stale && !inval;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -319,11 +329,10 @@ module lgn_ptw
     if (wc_fill_load) begin
       wc.fill_stage2 <= step_fill_stage2;
       wc.fill_table_page <= step_fill_table_page;
-      wc.fill_nested <= slot_q[pte_index].key.mode == MODE_NESTED;
-      wc.fill_format <= step_fill_stage2 ? slot_q[pte_index].key.s2_fmt :
-          slot_q[pte_index].key.s1_fmt;
-      wc.fill_vmid <= slot_q[pte_index].key.vmid;
-      wc.fill_asid <= slot_q[pte_index].key.asid;
+      wc.fill_nested <= pte_walk.key.mode == MODE_NESTED;
+      wc.fill_format <= step_fill_stage2 ? pte_walk.key.s2_fmt : pte_walk.key.s1_fmt;
+      wc.fill_vmid <= pte_walk.key.vmid;
+      wc.fill_asid <= pte_walk.key.asid;
       wc.fill_global <= step_fill_global;
       wc.fill_level <= step_fill_level;
       wc.fill_page <= step_fill_page;
@@ -505,7 +514,7 @@ module lgn_ptw
       if (wc.result_valid && wc.result_slot == WALK_SLOT_W'(i)) begin
         slot_d[i] = looked_up;
       end
-      if (pte_valid && pte_slot == MEM_TAG_W'(i)) begin
+      if (pte_valid && pte_hit[i]) begin
         slot_d[i] = stepped;
       end
       if (updated_valid && updated_slot == MEM_TAG_W'(i)) begin
@@ -520,12 +529,23 @@ module lgn_ptw
     end
   end
 
+  // reset only the fields that steer a slot, to keep the late reset out of the payload enables,
+  // because addresses, keys, PTEs and fault details are written at allocation and read only
+  // while the slot is active
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < WALK_SLOTS; i++) begin
+      slot_q[i] <= slot_d[i];
       if (!rst_ni) begin
         slot_q[i].state <= WS_IDLE;
-      end else begin
-        slot_q[i] <= slot_d[i];
+        slot_q[i].stale <= 1'b0;
+        slot_q[i].fault <= 1'b0;
+        slot_q[i].s2_purpose <= S2_TABLE;
+        slot_q[i].update_kind <= UPD_S1_LEAF;
+        slot_q[i].s1_update <= 1'b0;
+        slot_q[i].s2_update <= 1'b0;
+        slot_q[i].table_update <= 1'b0;
+        slot_q[i].table_kept <= 1'b0;
+        slot_q[i].table_dirty <= 1'b0;
       end
     end
   end

@@ -14,6 +14,8 @@ bind lgn_ptw lgn_ptw_chk #(
     .rd_tag      (mem_rd.req_tag),
     .rd_rsp_valid(mem_rd.rsp_valid),
     .rd_rsp_tag  (mem_rd.rsp_tag),
+    .pte_valid   (pte_valid),
+    .pte_hit     (pte_hit),
     .wr_valid    (update_valid),
     .wr_ready    (mem_wr.req_ready),
     .wr_addr     (mem_wr.req_addr),

@@ -18,6 +18,8 @@ module lgn_ptw_chk
     input logic        [     MEM_TAG_W-1:0] rd_tag,
     input logic                             rd_rsp_valid,
     input logic        [     MEM_TAG_W-1:0] rd_rsp_tag,
+    input logic                             pte_valid,
+    input logic        [    WALK_SLOTS-1:0] pte_hit,
     input logic                             wr_valid,
     input logic                             wr_ready,
     input logic        [          PA_W-1:0] wr_addr,
@@ -96,6 +98,8 @@ module lgn_ptw_chk
   a_wr_rsp_slot :
   assert property (wr_rsp_valid |-> 32'(wr_rsp_tag) < WALK_SLOTS &&
       slot_state[wr_rsp_tag[SLOT_W-1:0]] == WS_UPDATE_WAIT);
+  a_pte_one_hot :
+  assert property (pte_valid |-> $onehot(pte_hit));
   a_lookup_answered :
   assert property (lookup_valid |=> result_valid);
   a_result_slot :

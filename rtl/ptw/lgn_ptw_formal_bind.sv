@@ -29,7 +29,7 @@ bind lgn_ptw lgn_ptw_formal_chk #(
     .respond_slot    (respond_slot),
     .respond_last    (respond_last),
     .pte_valid       (pte_valid),
-    .pte_index       (pte_index),
+    .pte_hit         (pte_hit),
     .stepped         (stepped),
     .result_valid    (wc.result_valid),
     .result_slot     (wc.result_slot),

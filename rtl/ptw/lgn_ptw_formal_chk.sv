@@ -36,7 +36,7 @@ module lgn_ptw_formal_chk
     input logic                            respond_last,
 
     input logic                         pte_valid,
-    input logic       [     SLOT_W-1:0] pte_index,
+    input logic       [ WALK_SLOTS-1:0] pte_hit,
     input walk_slot_t                   stepped,
     input logic                         result_valid,
     input logic       [WALK_SLOT_W-1:0] result_slot,
@@ -165,7 +165,7 @@ module lgn_ptw_formal_chk
     // every read, lookup and update in flight belongs to a slot waiting for it
     a_read_waiting :
     assert property (read_owed[i] || (rd_valid && rd_tag == MEM_TAG_W'(i)) ||
-        (pte_valid && int'(pte_index) == i) |->
+        (pte_valid && pte_hit[i]) |->
         slot_q[i].state inside {WS_S1_READ_WAIT, WS_S2_READ_WAIT})
     else $error("table read in flight for walk slot %0d, which waits for none", i);
 
@@ -254,6 +254,17 @@ module lgn_ptw_formal_chk
   assert property (wr_rsp_valid |-> int'(wr_rsp_tag) < int'(WALK_SLOTS) &&
       update_owed[wr_rsp_tag[SLOT_W-1:0]])
   else $error("update answered without an update outstanding");
+
+  logic [SLOT_W-1:0] pte_index;
+
+  always_comb begin
+    pte_index = '0;
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (pte_hit[i]) begin
+        pte_index = SLOT_W'(i);
+      end
+    end
+  end
 
   // the proof with free steps assumes these
   a_step_kept :
