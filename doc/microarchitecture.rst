@@ -394,6 +394,16 @@ A guest-page fault keeps its whole guest page in the walk slot (52
 bits), so the record holds the address beyond the range of the stage-2
 format as well.
 
+Only the control state of a walk slot is reset: its state, its stale and
+fault flags, the stage-2 purpose, the update kind, the pending-update and
+table-page flags, and the waiter count and answer index. The key,
+addresses, PTE values, results and fault details have no reset, to keep
+the reset, which arrives late in the cycle, out of the write enables of
+about 830 bits in each slot. They are written when the slot is allocated
+and are read only while it is active. The waiter entries have no reset
+either. Simulation starts these fields unknown, and the proofs start them
+free.
+
 Command and fault queues
 ------------------------
 
