@@ -8,6 +8,7 @@ bind lgn_ptw lgn_ptw_chk #(
     .rsp_ready   (rsp_out.ready),
     .rsp_data    (rsp_out.data),
     .fill_valid  (fill_out.valid),
+    .fill_data   (fill_out.data),
     .rd_valid    (read_valid),
     .rd_ready    (mem_rd.req_ready),
     .rd_addr     (mem_rd.req_addr),
@@ -33,7 +34,9 @@ bind lgn_ptw lgn_ptw_chk #(
     .allocate    (allocate),
     .head_valid  (head_valid),
     .walk_valid  (walk_in.valid),
-    .walk_mode   (walk_in.data.ctx.mode)
+    .walk_mode   (walk_in.data.ctx.mode),
+    .busy        (busy_o),
+    .ptw_stale   (sync.ptw_stale)
 );
 
 bind lgn_ptw_queue lgn_ptw_queue_chk #(

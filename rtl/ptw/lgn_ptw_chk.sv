@@ -12,6 +12,7 @@ module lgn_ptw_chk
     input logic                             rsp_ready,
     input crsp_t                            rsp_data,
     input logic                             fill_valid,
+    input tlb_fill_t                        fill_data,
     input logic                             rd_valid,
     input logic                             rd_ready,
     input logic        [          PA_W-1:0] rd_addr,
@@ -37,7 +38,9 @@ module lgn_ptw_chk
     input logic                             allocate,
     input logic                             head_valid,
     input logic                             walk_valid,
-    input ctx_mode_e                        walk_mode
+    input ctx_mode_e                        walk_mode,
+    input logic                             busy,
+    input logic                             ptw_stale
 );
 
   default clocking cb @(posedge clk_i);
@@ -105,6 +108,20 @@ module lgn_ptw_chk
   a_result_slot :
   assert property (result_valid |-> 32'(result_slot) < WALK_SLOTS &&
       slot_state[result_slot[SLOT_W-1:0]] inside {WS_S1_LOOKUP_WAIT, WS_S2_LOOKUP_WAIT});
+
+  // idle slots hold unknown payload, which must reach no output and no decision
+  a_control_known :
+  assert property (!$isunknown(
+      {rsp_valid, fill_valid, rd_valid, wr_valid, lookup_valid, attach, allocate, busy, ptw_stale}
+  ));
+  a_rsp_known :
+  assert property (rsp_valid |-> !$isunknown(rsp_data));
+  a_fill_known :
+  assert property (fill_valid |-> !$isunknown(fill_data));
+  a_rd_known :
+  assert property (rd_valid |-> !$isunknown({rd_addr, rd_tag}));
+  a_wr_known :
+  assert property (wr_valid |-> !$isunknown({wr_addr, wr_tag, wr_compare, wr_swap}));
 
   // only translating contexts reach the walker
   a_walk_mode :
