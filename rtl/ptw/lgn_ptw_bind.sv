@@ -8,12 +8,15 @@ bind lgn_ptw lgn_ptw_chk #(
     .rsp_ready   (rsp_out.ready),
     .rsp_data    (rsp_out.data),
     .fill_valid  (fill_out.valid),
+    .fill_data   (fill_out.data),
     .rd_valid    (read_valid),
     .rd_ready    (mem_rd.req_ready),
     .rd_addr     (mem_rd.req_addr),
     .rd_tag      (mem_rd.req_tag),
     .rd_rsp_valid(mem_rd.rsp_valid),
     .rd_rsp_tag  (mem_rd.rsp_tag),
+    .pte_valid   (pte_valid),
+    .pte_hit     (pte_hit),
     .wr_valid    (update_valid),
     .wr_ready    (mem_wr.req_ready),
     .wr_addr     (mem_wr.req_addr),
@@ -31,7 +34,9 @@ bind lgn_ptw lgn_ptw_chk #(
     .allocate    (allocate),
     .head_valid  (head_valid),
     .walk_valid  (walk_in.valid),
-    .walk_mode   (walk_in.data.ctx.mode)
+    .walk_mode   (walk_in.data.ctx.mode),
+    .busy        (busy_o),
+    .ptw_stale   (sync.ptw_stale)
 );
 
 bind lgn_ptw_queue lgn_ptw_queue_chk #(
