@@ -299,7 +299,7 @@ module lgn_tbu
   logic wr_err_valid;
   logic [ID_W-1:0] wr_err_id;
   logic wr_err_take;
-  logic [TBL_DEPTH-1:0] issued;
+  logic [TBL_DEPTH-1:0] sent;
   logic [TBL_DEPTH-1:0] term;
   logic w_drop_done;
   logic [TBL_IDX_W-1:0] w_drop_index;
@@ -360,7 +360,7 @@ module lgn_tbu
       .wr_err_valid_o     (wr_err_valid),
       .wr_err_id_o        (wr_err_id),
       .wr_err_take_i      (wr_err_take),
-      .issued_o           (issued),
+      .sent_o             (sent),
       .term_o             (term),
       .w_drop_done_i      (w_drop_done),
       .w_drop_index_i     (w_drop_index),
@@ -387,7 +387,7 @@ module lgn_tbu
       .w_last_i      (up.w_last),
       .w_valid_i     (up.w_valid),
       .w_ready_o     (up.w_ready),
-      .issued_i      (issued),
+      .issued_i      (sent),
       .term_i        (term),
       .w_drop_done_o (w_drop_done),
       .w_drop_index_o(w_drop_index),

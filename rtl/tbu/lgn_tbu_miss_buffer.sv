@@ -154,7 +154,7 @@ module lgn_tbu_miss_buffer
     end
   end
 
-  // request register: queued entries first, then a new miss of this cycle
+  // request register: queued entries first, then a new miss of AR or AW of this cycle
   logic [MB_DEPTH-1:0] queued;
   logic [MB_DEPTH-1:0] unused_queued_grant;
   logic [SLOT_W-1:0] queued_index;
@@ -183,14 +183,26 @@ module lgn_tbu_miss_buffer
       .grant_valid_o(queued_any)
   );
 
-  // the first taken candidate goes straight to the request register when nothing is queued
+  // The first candidate taken by AR or AW goes straight to the request register when nothing is
+  // queued. An entry of the table port is always queued first and sent a cycle later, because its
+  // grant follows the micro-TLB compare of the table's lookup in the same cycle.
   logic [LOOKUP_PORTS-1:0] direct_candidate;
-  assign alloc_any = |candidate_taken;
+  logic [LOOKUP_PORTS-1:0] channel_taken;
+  always_comb begin
+    channel_taken = '0;
+    for (int port = 0; port < 2; port++) begin
+      if (alloc_gnt_o[port]) begin
+        channel_taken[position[port]] = 1'b1;
+      end
+    end
+  end
+
+  assign alloc_any = |channel_taken;
   assign alloc_direct = req_load && !queued_any;
   always_comb begin
     direct_candidate = '0;
     for (int k = LOOKUP_PORTS - 1; k >= 0; k--) begin
-      if (candidate_taken[k]) begin
+      if (channel_taken[k]) begin
         direct_candidate = '0;
         direct_candidate[k] = 1'b1;
       end

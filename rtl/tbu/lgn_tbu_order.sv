@@ -71,7 +71,7 @@ module lgn_tbu_order
     output logic                 wr_err_valid_o,
     output logic [     ID_W-1:0] wr_err_id_o,
     input  logic                 wr_err_take_i,
-    output logic [TBL_DEPTH-1:0] issued_o,
+    output logic [TBL_DEPTH-1:0] sent_o,
     output logic [TBL_DEPTH-1:0] term_o,
     input  logic                 w_drop_done_i,
     input  logic [TBL_IDX_W-1:0] w_drop_index_i,
@@ -126,6 +126,10 @@ module lgn_tbu_order
   logic one_free_turn_q;
   logic prev_empty_q;
 
+  // issue stage: the registered choice from the table, one-hot, per channel
+  logic [1:0] stage_valid_q;
+  vec_t stage_entry_q[2];
+
   vec_t issued;
   // loaded downstream at its handshake, still new until its registered lookup next cycle
   vec_t fast_late;
@@ -149,9 +153,11 @@ module lgn_tbu_order
       term[i]   = valid_q[i] && (state_q[i] == OS_TERM);
     end
   end
-  assign passed   = issued | term;
-  assign issued_o = issued;
-  assign term_o   = term;
+  assign passed = issued | term;
+  assign term_o = term;
+
+  // write data follows only an address that has left the issue stage
+  assign sent_o = issued & ~stage_entry_q[0] & ~stage_entry_q[1];
 
   // eligible once same-ID predecessors are issued, and for a write every older write has passed
   always_comb begin
@@ -213,6 +219,12 @@ module lgn_tbu_order
   // Downstream issue: ready entries first, then the owner of this cycle's answer, then a hit at
   // the handshake. Only the owner issues straight from the answer, because its entry is named by
   // the miss buffer, and other users of the answer issue from the ready state.
+  // The choice from the table is registered in the issue stage, and the address fields are read by
+  // the registered grant one cycle later. An owner that meets an empty stage and no ready entry
+  // bypasses it, so that a main-TLB hit gains no cycle.
+  logic [1:0] stage_room;
+  logic [1:0] stage_load;
+  logic [1:0] owner_bypass;
   vec_t candidate[2];
   vec_t ready_chosen[2];
   vec_t owner_direct[2];
@@ -241,6 +253,8 @@ module lgn_tbu_order
     end
   end
 
+  assign stage_room = ~stage_valid_q | dn_room_i;
+
   for (genvar ch = 0; ch < 2; ch++) begin : g_issue_arb
     lgn_rr_arb #(
         .N(TBL_DEPTH)
@@ -248,7 +262,7 @@ module lgn_tbu_order
         .clk_i,
         .rst_ni,
         .request_i    (candidate[ch]),
-        .advance_i    (dn_room_i[ch]),
+        .advance_i    (stage_room[ch]),
         .grant_o      (ready_chosen[ch]),
         .grant_index_o(unused_chosen_index[ch]),
         .grant_valid_o(ready_any[ch])
@@ -282,19 +296,20 @@ module lgn_tbu_order
     new_eligible[1] = !(|(same_id[1] & ~issued & ~err_free)) && !(|(valid_q & write_q & ~passed));
   end
 
-  // the ready entry is read by its one-hot grant and the owner by its own flag, and neither is
-  // a new entry, whose slot may still hold the address before it
-  ax_t   ready_ax  [2];
-  held_t ready_held[2];
+  // The staged entry is read by its registered one-hot grant and the owner by its own flag, and
+  // neither is a new entry, whose slot may still hold the address before it. The staged entry
+  // keeps its fields, because only new, looking-up and waiting entries are written.
+  ax_t   stage_ax  [2];
+  held_t stage_held[2];
   ax_t   owner_ax;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      ready_ax[ch]   = '0;
-      ready_held[ch] = '0;
+      stage_ax[ch]   = '0;
+      stage_held[ch] = '0;
       for (int i = 0; i < TBL_DEPTH; i++) begin
-        if (ready_chosen[ch][i]) begin
-          ready_ax[ch]   = ready_ax[ch] | ax_q[i];
-          ready_held[ch] = ready_held[ch] | held_q[i];
+        if (stage_entry_q[ch][i]) begin
+          stage_ax[ch]   = stage_ax[ch] | ax_q[i];
+          stage_held[ch] = stage_held[ch] | held_q[i];
         end
       end
     end
@@ -307,12 +322,13 @@ module lgn_tbu_order
   end
 
   // The entry issued from the table, per entry without the OR over the owners, which only the
-  // downstream load needs: with no ready entry the owner is the one chosen.
+  // stage load needs: with no ready entry the owner is the one chosen. An issued entry is bound
+  // here, whether it enters the stage or bypasses it.
   vec_t issue_now[2];
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       for (int i = 0; i < TBL_DEPTH; i++) begin
-        issue_now[ch][i] = dn_room_i[ch] &&
+        issue_now[ch][i] = stage_room[ch] &&
             (ready_any[ch] ? ready_chosen[ch][i] : owner_direct[ch][i]);
       end
     end
@@ -320,21 +336,40 @@ module lgn_tbu_order
 
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      table_load[ch] = dn_room_i[ch] && candidate_any[ch];
+      table_load[ch] = stage_room[ch] && candidate_any[ch];
+      owner_bypass[ch] = dn_room_i[ch] && !stage_valid_q[ch] && !ready_any[ch] && owner_any[ch];
+      stage_load[ch] = table_load[ch] && !owner_bypass[ch];
       fast_load[ch] = dn_room_i[ch] && !candidate_any[ch] && new_fire_i[ch] && new_hit_i[ch] &&
-          new_eligible[ch];
+          new_eligible[ch] && !stage_valid_q[ch];
       dn_fast_ax_o[ch].attr = new_ax_i[ch].attr;
       // the page follows one cycle later, from the registered lookup
       dn_fast_ax_o[ch].addr = {PPN_W'(0), new_ax_i[ch].addr[PAGE_W-1:0]};
-      if (ready_any[ch]) begin
-        dn_table_ax_o[ch].attr = ready_ax[ch].attr;
-        dn_table_ax_o[ch].addr = compose_pa(ready_held[ch], ready_ax[ch].addr[PA_W-1:0]);
+      if (stage_valid_q[ch]) begin
+        dn_table_ax_o[ch].attr = stage_ax[ch].attr;
+        dn_table_ax_o[ch].addr = compose_pa(stage_held[ch], stage_ax[ch].addr[PA_W-1:0]);
       end else begin
         dn_table_ax_o[ch].attr = owner_ax.attr;
         dn_table_ax_o[ch].addr = compose_pa(rsp_held_i, owner_ax.addr[PA_W-1:0]);
       end
-      dn_load_o[ch] = table_load[ch] || fast_load[ch];
+      dn_load_o[ch] = (dn_room_i[ch] && stage_valid_q[ch]) || owner_bypass[ch] || fast_load[ch];
       dn_fast_o[ch] = fast_load[ch];
+    end
+  end
+
+  // issue stage
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+      for (int ch = 0; ch < 2; ch++) begin
+        stage_entry_q[ch] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (stage_room[ch]) begin
+          stage_valid_q[ch] <= stage_load[ch];
+          stage_entry_q[ch] <= owner_bypass[ch] ? '0 : issue_now[ch];
+        end
+      end
     end
   end
 
