@@ -78,6 +78,7 @@ module lgn_tbu_formal_chk
     input logic [            1:0]                epoch_pending[2],
     input logic [  TBL_DEPTH-1:0][TBL_DEPTH-1:0] dep_write,
     input logic [  TBL_DEPTH-1:0]                issued,
+    input logic [  TBL_DEPTH-1:0]                sent,
     input logic                                  lookup_any,
     input logic [            1:0]                dn_valid,
     input logic [       ID_W-1:0]                dn_ar_id_out,
@@ -920,9 +921,9 @@ module lgn_tbu_formal_chk
       logic newest;
       newest = 1'b1;
       for (int j = 0; j < TBL_DEPTH; j++) begin
-        newest &= !(issued[j] && (table_write[i] ? dep_write[j][i] : table_depend[j][i]));
+        newest &= !(sent[j] && (table_write[i] ? dep_write[j][i] : table_depend[j][i]));
       end
-      if (table_valid[i] && issued[i] && newest) begin
+      if (table_valid[i] && sent[i] && newest) begin
         dn_newest[0] |= !table_write[i] && (table_ax[i].attr.id == dn_ar_id_out) &&
             (table_ax[i].attr.len == dn_ar_len_out);
         dn_newest[1] |= table_write[i] && (table_ax[i].attr.id == dn_aw_id_out);
@@ -949,7 +950,8 @@ module lgn_tbu_formal_chk
 
   a_dn_newest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (dn_valid & ~dn_newest) == '0)
-  else $error("lgn_tbu: the downstream address register holds no newest issued entry");
+  else
+    $error("lgn_tbu: the downstream address register holds no newest entry past the issue stage");
 
   // Open transactions of an ID equal its valid table entries plus its completed responses still
   // in the response buffers, and its error-state reads equal its error bursts under way. One ID

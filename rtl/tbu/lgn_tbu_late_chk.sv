@@ -8,6 +8,7 @@ module lgn_tbu_late_chk
     parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
     parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
     parameter int unsigned CTX_SLOTS      = 4,
+    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
     localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
     localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
 ) (
@@ -26,6 +27,17 @@ module lgn_tbu_late_chk
     input logic [        TBL_DEPTH-1:0]      chosen          [2],
     input logic [                  1:0]      fast_load,
     input logic [        TBL_DEPTH-1:0]      same_id         [2],
+    input logic [        TBL_DEPTH-1:0]      table_write,
+    input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_depend,
+    input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_dep_write,
+
+    // issue stage and the downstream address registers
+    input logic [                  1:0]      stage_valid,
+    input logic [        TBL_DEPTH-1:0]      stage_entry     [2],
+    input logic [                  1:0]      owner_bypass,
+    input logic [                  1:0]      dn_room,
+    input logic [                  1:0]      dn_load,
+    input logic [                  1:0]      dn_fast,
 
     // registered lookup and miss-buffer allocation
     input logic [                  1:0]      late_fire,
@@ -34,6 +46,9 @@ module lgn_tbu_late_chk
     input logic [         MB_IDX_W-1:0]      match_slot      [2],
     input logic                              answer,
     input logic [         MB_IDX_W-1:0]      rsp_slot,
+    input logic                              table_alloc,
+    input logic [         MB_IDX_W-1:0]      table_alloc_slot,
+    input logic [   MB_DEPTH-1:0][1:0]       mb_state,
 
     // micro-TLB
     input logic [                  1:0]      filter_load_hit,
@@ -54,6 +69,8 @@ module lgn_tbu_late_chk
   localparam logic [2:0] OS_LOOKUP = 3'd0;
   localparam logic [2:0] OS_ISSUED = 3'd3;
   localparam logic [2:0] OS_NEW = 3'd6;
+  // queued state of a miss-buffer entry, as lgn_tbu_miss_buffer encodes it
+  localparam logic [1:0] MB_QUEUED = 2'd1;
 
   logic [TBL_DEPTH-1:0] table_new;
   logic [TBL_DEPTH-1:0] table_lookup_state;
@@ -115,6 +132,71 @@ module lgn_tbu_late_chk
     else $error("filter %0d loaded from a hit across an invalidation marker", ch);
   end
 
+  // The issue stage holds one issued entry of its channel, one-hot, until the downstream address
+  // register has room, and nothing else loads that register while it holds one.
+  logic [TBL_DEPTH-1:0] table_issued_state;
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_issued_state[i] = table_valid[i] && (table_state[i] == OS_ISSUED);
+    end
+  end
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_stage
+    assert property ($onehot0(stage_entry[ch]) && (stage_valid[ch] == (stage_entry[ch] != '0)))
+    else $error("issue stage of channel %0d holds no single entry", ch);
+
+    assert property (stage_valid[ch] |->
+                     ((stage_entry[ch] & table_issued_state &
+                       (ch[0] ? table_write : ~table_write)) == stage_entry[ch]))
+    else $error("issue stage of channel %0d holds an entry that is not issued on its channel", ch);
+
+    // nothing issued depends on the staged entry, so it is the newest issued of its order
+    logic stage_newest;
+    always_comb begin
+      stage_newest = 1'b1;
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        for (int j = 0; j < TBL_DEPTH; j++) begin
+          if (stage_entry[ch][i] && issued[j] &&
+              (ch[0] ? table_dep_write[j][i] : table_depend[j][i])) begin
+            stage_newest = 1'b0;
+          end
+        end
+      end
+    end
+
+    assert property (stage_valid[ch] |-> stage_newest)
+    else $error("issue stage of channel %0d holds an entry that a later issued one depends on", ch);
+
+    // the entry is kept in a register here, as Verilator takes no $stable of an array element
+    logic stage_held_q;
+    logic [TBL_DEPTH-1:0] stage_entry_q;
+    always_ff @(posedge clk_i) begin
+      stage_held_q  <= stage_valid[ch] && !dn_room[ch];
+      stage_entry_q <= stage_entry[ch];
+    end
+
+    assert property (stage_held_q |-> stage_valid[ch] && (stage_entry[ch] == stage_entry_q))
+    else $error("issue stage of channel %0d lost its entry while the port stalled", ch);
+
+    assert property (stage_valid[ch] && dn_room[ch] |-> dn_load[ch] && !dn_fast[ch] &&
+                     !owner_bypass[ch])
+    else $error("channel %0d did not load the entry of its issue stage", ch);
+
+    assert property (dn_fast[ch] || owner_bypass[ch] |-> !stage_valid[ch] && dn_room[ch])
+    else $error("channel %0d passed its issue stage", ch);
+  end
+
+  // a miss of the table port is queued in the miss buffer before its request is sent
+  logic table_alloc_q;
+  logic [MB_IDX_W-1:0] table_alloc_slot_q;
+  always_ff @(posedge clk_i) begin
+    table_alloc_q <= table_alloc;
+    table_alloc_slot_q <= table_alloc_slot;
+  end
+
+  assert property (table_alloc_q |-> mb_state[table_alloc_slot_q] == MB_QUEUED)
+  else $error("miss-buffer entry of the table port was not queued");
+
   // every new entry is named by a registered lookup
   for (genvar i = 0; i < TBL_DEPTH; i++) begin : g_entry
     assert property (table_valid[i] && table_new[i] |->
@@ -159,7 +241,7 @@ module lgn_tbu_late_chk
 
   // the registered stage is empty out of reset
   assert property (@(posedge clk_i) disable iff (1'b0) $rose(rst_ni) |->
-                   (late_fire == '0) && (late_pending == '0))
-  else $error("registered lookup not cleared by reset");
+                   (late_fire == '0) && (late_pending == '0) && (stage_valid == '0))
+  else $error("registered lookup or issue stage not cleared by reset");
 
 endmodule
