@@ -570,6 +570,17 @@ module lgn_tbu_tb #(
   longint dn_aw_taken = 0;
   longint dn_b_sent = 0;
 
+  // A transaction is bound one cycle or more before its address is presented, and an issued
+  // address can wait behind one that the port does not take. An old translation is therefore
+  // accepted if the port was stalled from the flip until the address could be loaded: the stall
+  // that ended the cycle before the address register was loaded counts as its binding cycle.
+  longint stall_start[2] = '{-1, -1};
+  longint stall_start_prev[2] = '{-1, -1};
+
+  function automatic longint bind_cycle(input bit write);
+    return (stall_start_prev[write] >= 0) ? stall_start_prev[write] : cyc;
+  endfunction
+
   function automatic int txn_of_dn(input bit write, input logic [PA_W-1:0] addr);
     return tag_owner[write][int'(addr[11:6])];
   endfunction
@@ -592,7 +603,7 @@ module lgn_tbu_tb #(
         (prot != txns[t].prot) || (user != {20'(txns[t].pid), 16'(txns[t].did)})) begin
       fail($sformatf("txn %0d fields changed downstream", t));
     end
-    check_pa(t, addr, cyc);
+    check_pa(t, addr, bind_cycle(write));
     if (model_faults(txns[t].did, txns[t].va[VA_W-1:PAGE_W], txn_access(t))) begin
       fail($sformatf(
            "txn %0d (did %0d va %h prot %0d) issued downstream although it faults",
@@ -644,6 +655,8 @@ module lgn_tbu_tb #(
       dn_aw_held  = 1'b0;
       dn_aw_taken = 0;
       dn_b_sent   = 0;
+      stall_start = '{-1, -1};
+      stall_start_prev = '{-1, -1};
     end else begin
       if (dn.ar_valid && !dn_ar_held) begin
         dn_address(1'b0, int'(dn.ar_id), dn.ar_addr, int'(dn.ar_len), dn.ar_cache, dn.ar_prot,
@@ -667,6 +680,18 @@ module lgn_tbu_tb #(
       end
       dn_aw_held = dn.aw_valid && !dn.aw_ready;
       if (dn.aw_valid && dn.aw_ready) dn_aw_taken++;
+
+      stall_start_prev = stall_start;
+      if (!(dn.ar_valid && !dn.ar_ready)) begin
+        stall_start[0] = -1;
+      end else if (stall_start[0] < 0) begin
+        stall_start[0] = cyc;
+      end
+      if (!(dn.aw_valid && !dn.aw_ready)) begin
+        stall_start[1] = -1;
+      end else if (stall_start[1] < 0) begin
+        stall_start[1] = cyc;
+      end
 
       if (dn.w_valid && dn.w_ready) begin
         int t;
@@ -1551,6 +1576,141 @@ module lgn_tbu_tb #(
     central_fixed = 1'b0;
   endtask
 
+  task automatic wait_accepted(input string what, input int t);
+    int unsigned waited;
+    waited = 0;
+    while (!txns[t].accepted && (waited < TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= TIMEOUT) fail($sformatf("%s: txn %0d never accepted", what, t));
+  endtask
+
+  // Transactions of one ID on a warm page queue up behind a stalled port. The port presents only
+  // the oldest, and once it takes addresses again the rest leave the table one a cycle, in order.
+  task automatic directed_issue_stall(input bit write, input int unsigned count);
+    int t[$];
+    int first;
+    int issued_count;
+    string what;
+    what = write ? "AW issue behind a stall" : "AR issue behind a stall";
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    single(write, DID_S1, 52'h6_0100, first);
+    dn_ready_rate = 0;
+    for (int k = 0; k < int'(count); k++) begin
+      t.push_back(new_txn(write, 0, DID_S1, 0, 52'h6_0100, 0, 3'b000));
+    end
+    wait_accepted(what, t[count-1]);
+    repeat (20) @(posedge clk);
+    issued_count = 0;
+    foreach (t[k]) issued_count += int'(txns[t[k]].issued);
+    if ((issued_count != 1) || !txns[t[0]].issued) begin
+      fail($sformatf("%s: %0d addresses presented while stalled", what, issued_count));
+    end
+    dn_ready_rate = 100;
+    wait_drain(what);
+    for (int k = 2; k < int'(count); k++) begin
+      if (txns[t[k]].dn_cycle != txns[t[k-1]].dn_cycle + 1) begin
+        fail($sformatf(
+             "%s: txn %0d presented %0d cycles after the one before it",
+             what,
+             t[k],
+             txns[t[k]].dn_cycle - txns[t[k-1]].dn_cycle
+             ));
+      end
+    end
+
+    // the same traffic under a port that stalls at random
+    t.delete();
+    dn_ready_rate = 40;
+    for (int k = 0; k < int'(count); k++) begin
+      t.push_back(new_txn(write, k % 2, DID_S1, 0, 52'h6_0100, 0, 3'b000));
+    end
+    wait_drain(what);
+    for (int k = 1; k < int'(count); k++) begin
+      if (write && (txns[t[k]].dn_cycle <= txns[t[k-1]].dn_cycle)) begin
+        fail($sformatf("%s: write txn %0d presented ahead of an older write", what, t[k]));
+      end
+    end
+    dn_ready_rate = 100;
+    central_fixed = 1'b0;
+  endtask
+
+  // A hit accepted while an older entry waits in the table to issue goes after it, because
+  // ready entries issue before a hit at the handshake.
+  task automatic directed_hit_beside_ready();
+    int t[4];
+    int first;
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b1;
+    single(1'b0, DID_S1, 52'h6_0200, first);
+    dn_ready_rate = 0;
+    for (int k = 0; k < 3; k++) t[k] = new_txn(1'b0, k, DID_S1, 0, 52'h6_0200, 0, 3'b000);
+    wait_accepted("hit beside a ready entry", t[2]);
+    repeat (10) @(posedge clk);
+
+    // the port takes addresses again in the cycle of the new handshake
+    t[3] = new_txn(1'b0, 3, DID_S1, 0, 52'h6_0200, 0, 3'b000);
+    dn_ready_rate = 100;
+    wait_drain("hit beside a ready entry");
+    for (int k = 1; k < 4; k++) begin
+      if (txns[t[k]].dn_cycle <= txns[t[k-1]].dn_cycle) begin
+        fail($sformatf("hit beside a ready entry: txn %0d presented before txn %0d", t[k], t[k-1]));
+      end
+    end
+    if (txns[t[3]].accept_cycle > txns[t[2]].dn_cycle) begin
+      fail("hit beside a ready entry: the hit came after the ready entry had issued");
+    end
+    central_fixed = 1'b0;
+  endtask
+
+  // More misses to new pages than the miss buffer holds: the excess look up again through the
+  // table, back to back, and each page must be asked for exactly once.
+  task automatic directed_table_lookups(input int unsigned extra);
+    int t[$];
+    int mark;
+    int asked[string];
+    ctl.pf_dist = 0;
+    central_fixed = 1'b0;
+    req_ready_rate = 0;
+    mark = requests_seen.size();
+    for (int k = 0; k < int'(MB_DEPTH + extra); k++) begin
+      // pages of the plain class, so that no answer stalls or faults
+      t.push_back(new_txn(1'b0, k % NUM_IDS, DID_S1, 0, 52'h6_1001 + 52'(16 * k), 0, 3'b000));
+    end
+    wait_accepted("back-to-back table lookups", t[$]);
+    repeat (20) @(posedge clk);
+    req_ready_rate = 100;
+    wait_drain("back-to-back table lookups");
+    for (int k = mark; k < requests_seen.size(); k++) begin
+      string key;
+      key = page_key(int'(requests_seen[k].did), int'(requests_seen[k].pid), requests_seen[k].vpn);
+      if (requests_seen[k].prefetch) fail("back-to-back table lookups: prefetch sent");
+      asked[key] = asked.exists(key) ? asked[key] + 1 : 1;
+    end
+    foreach (t[k]) begin
+      string key;
+      key = page_key(txns[t[k]].did, txns[t[k]].pid, txns[t[k]].va[VA_W-1:PAGE_W]);
+      if (!asked.exists(key) || (asked[key] != 1)) begin
+        fail($sformatf(
+             "back-to-back table lookups: page of txn %0d asked for %0d times",
+             t[k],
+             asked.exists(
+                 key
+             ) ? asked[key] : 0
+             ));
+      end
+    end
+    if (requests_seen.size() - mark != MB_DEPTH + extra) begin
+      fail($sformatf(
+           "back-to-back table lookups: %0d requests for %0d pages",
+           requests_seen.size() - mark,
+           MB_DEPTH + extra
+           ));
+    end
+  endtask
+
   task automatic directed_hold();
     int t;
     ctl.hold = 1'b1;
@@ -1596,6 +1756,10 @@ module lgn_tbu_tb #(
     directed_nested_inval();
     directed_asid_inval();
     directed_waiter();
+    directed_issue_stall(1'b0, 8);
+    directed_issue_stall(1'b1, 8);
+    directed_hit_beside_ready();
+    directed_table_lookups(8);
     wait_drain("directed");
     if (xlate_events != accepted_count) begin
       fail($sformatf("%0d translation events for %0d transactions", xlate_events, accepted_count));
