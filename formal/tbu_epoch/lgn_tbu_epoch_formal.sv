@@ -185,7 +185,7 @@ module lgn_tbu_epoch_formal
       .wr_err_valid_o     (wr_err_valid),
       .wr_err_id_o        (wr_err_id),
       .wr_err_take_i      (wr_err_take_i),
-      .issued_o           (dispatched),
+      .sent_o             (dispatched),
       .term_o             (term),
       .w_drop_done_i      (w_drop_done_i),
       .w_drop_index_i     (IDX_W'(w_drop_index_i)),
@@ -355,11 +355,16 @@ module lgn_tbu_epoch_formal
   a_ev_capacity :
   assert property (@(posedge clk_i) !initialized || ev_bound_d[0] + ev_bound_d[1] <= CNT_W'(DEPTH));
 
-  // the entry each channel loads, and the loads of the last cycle
+  // The entry each channel binds, and the bindings of the last cycle. An issue from the table
+  // binds when it is chosen, and reaches the address register then or from the issue stage.
+  logic [1:0] bind_load;
   logic [IDX_W-1:0] load_index[2];
+  logic [1:0] bind_q;
   logic [1:0] fast_q;
   logic [IDX_W-1:0] load_index_q[2];
   logic [DEPTH-1:0] prior_q;
+
+  assign bind_load = u_order.table_load | dn_fast;
 
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
@@ -377,13 +382,60 @@ module lgn_tbu_epoch_formal
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      bind_q  <= '0;
       fast_q  <= '0;
       prior_q <= '0;
     end else begin
+      bind_q  <= bind_load;
       fast_q  <= dn_fast;
       prior_q <= u_order.issued & ~u_order.free_now;
     end
     load_index_q <= load_index;
+  end
+
+  // the entry in each channel's issue stage, bound and not yet loaded
+  logic [IDX_W-1:0] stage_index[2];
+  logic [1:0] stage_id;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      stage_index[ch] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.stage_entry_q[ch][i]) begin
+          stage_index[ch] = stage_index[ch] | IDX_W'(i);
+        end
+      end
+      stage_id[ch] = u_order.ax_view[stage_index[ch]].attr.id[0];
+    end
+  end
+
+  // the entry each channel loads into its address register, from the stage or as it binds
+  logic [IDX_W-1:0] dn_index[2];
+  logic [IDX_W-1:0] dn_index_q[2];
+  logic [1:0] direct_q;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      dn_index[ch] = u_order.stage_valid_q[ch] ? stage_index[ch] : load_index[ch];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      direct_q <= '0;
+    end else begin
+      direct_q <= dn_load & ~u_order.stage_valid_q;
+    end
+    dn_index_q <= dn_index;
+  end
+
+  // ID of each binding: of the handshake, or of the chosen table entry
+  logic [1:0] bind_id;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      bind_id[ch] = new_id_i[ch];
+      if (!dn_fast[ch]) begin
+        bind_id[ch] = u_order.ax_view[load_index[ch]].attr.id[0];
+      end
+    end
   end
 
   // the watched binding: its channel, ID and epoch, and the bound ones of its ID ahead of it
@@ -406,16 +458,18 @@ module lgn_tbu_epoch_formal
       watch_ahead <= '0;
       watch_index <= '0;
     end else if (!watching) begin
-      if (watch_i && dn_load[watch_channel_i]) begin
+      if (watch_i && bind_load[watch_channel_i]) begin
         watching <= 1'b1;
         watch_channel <= watch_channel_i;
-        watch_id <= loaded_id[watch_channel_i];
+        watch_id <= bind_id[watch_channel_i];
         watch_epoch <= epoch_q;
         watch_index <= load_index[watch_channel_i];
-        watch_ahead <= bound[{watch_channel_i, loaded_id[watch_channel_i]}] +
+        watch_ahead <= bound[{watch_channel_i, bind_id[watch_channel_i]}] +
             CNT_W'(load_q[watch_channel_i] && (load_id_q[watch_channel_i] ==
-            loaded_id[watch_channel_i])) -
-            CNT_W'(done[watch_channel_i] && (done_id[watch_channel_i] == loaded_id[watch_channel_i]));
+            bind_id[watch_channel_i])) +
+            CNT_W'(u_order.stage_valid_q[watch_channel_i] &&
+            (stage_id[watch_channel_i] == bind_id[watch_channel_i])) -
+            CNT_W'(done[watch_channel_i] && (done_id[watch_channel_i] == bind_id[watch_channel_i]));
       end
     end else if (watch_done) begin
       if (watch_ahead == '0) begin
@@ -468,7 +522,7 @@ module lgn_tbu_epoch_formal
   always_comb begin
     inv_entries = (u_order.staged_q == u_order.late_q) && (fire_q == u_order.late_q) &&
         ((u_order.late_fast_q & ~u_order.late_q) == '0) && (fast_q == u_order.late_fast_q) &&
-        ((fast_q & ~load_q) == '0) &&
+        ((fast_q & ~bind_q) == '0) && ((fast_q & ~load_q) == '0) &&
         ((u_order.lookup_grant & (u_order.lookup_grant - 1'b1)) == '0) &&
         (!(u_order.late_q[0] && u_order.late_q[1]) ||
          u_order.staged_index_q[0] != u_order.staged_index_q[1]);
@@ -558,7 +612,7 @@ module lgn_tbu_epoch_formal
       logic loaded;
       loaded = 1'b0;
       for (int ch = 0; ch < 2; ch++) begin
-        loaded = loaded || (load_q[ch] && load_index_q[ch] == IDX_W'(i));
+        loaded = loaded || (bind_q[ch] && load_index_q[ch] == IDX_W'(i));
       end
       if (prior_q[i] && !issued[i]) begin
         inv_bound = 1'b0;
@@ -574,16 +628,27 @@ module lgn_tbu_epoch_formal
       end
     end
     for (int ch = 0; ch < 2; ch++) begin
-      if (load_q[ch] && (write[load_index_q[ch]] != ch[0] ||
-                         entry_id[load_index_q[ch]] != load_id_q[ch] ||
+      if (bind_q[ch] && (write[load_index_q[ch]] != ch[0] ||
                          fast_late[load_index_q[ch]] != fast_q[ch])) begin
+        inv_bound = 1'b0;
+      end
+      if (load_q[ch] && (!issued[dn_index_q[ch]] || write[dn_index_q[ch]] != ch[0] ||
+                         entry_id[dn_index_q[ch]] != load_id_q[ch])) begin
+        inv_bound = 1'b0;
+      end
+      if (direct_q[ch] && !(load_q[ch] && bind_q[ch] && dn_index_q[ch] == load_index_q[ch])) begin
+        inv_bound = 1'b0;
+      end
+      if (bind_q[ch] && !direct_q[ch] && !(u_order.stage_valid_q[ch] &&
+                                          stage_index[ch] == load_index_q[ch])) begin
         inv_bound = 1'b0;
       end
       for (int id = 0; id < 2; id++) begin
         logic [CNT_W-1:0] bound_entries;
         bound_entries = ones(issued & (ch[0] ? write : ~write) & (id[0] ? entry_id : ~entry_id));
         if (bound[2*ch+id] > CNT_W'(DEPTH) ||
-            bound[2*ch+id] + CNT_W'(load_q[ch] && load_id_q[ch] == id[0]) != bound_entries) begin
+            bound[2*ch+id] + CNT_W'(load_q[ch] && load_id_q[ch] == id[0]) +
+            CNT_W'(u_order.stage_valid_q[ch] && stage_id[ch] == id[0]) != bound_entries) begin
           inv_bound = 1'b0;
         end
       end
@@ -596,7 +661,7 @@ module lgn_tbu_epoch_formal
   always_comb begin
     inv_count = (ev_current == epoch_q) &&
         (u_order.late_q == '0 || current_q == u_order.late_epoch_q);
-    table_loads_q = load_q & ~fast_q;
+    table_loads_q = bind_q & ~fast_q;
     for (int e = 0; e < 2; e++) begin
       logic [DEPTH-1:0] in_epoch;
       logic [DEPTH-1:0] loaded_in_epoch;
@@ -656,8 +721,37 @@ module lgn_tbu_epoch_formal
       write[watch_index] == watch_channel && entry_id[watch_index] == watch_id &&
       entry_epoch[watch_index] == watch_epoch && watch_older == watch_ahead);
 
+  // The issue stage holds one issued entry of its channel, the newest issued one of its ID, and
+  // never beside an entry loaded at its handshake.
+  logic inv_stage;
+  always_comb begin
+    inv_stage = 1'b1;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (((u_order.stage_entry_q[ch] & (u_order.stage_entry_q[ch] - 1'b1)) != '0) ||
+          (u_order.stage_valid_q[ch] != (u_order.stage_entry_q[ch] != '0)) ||
+          (u_order.stage_valid_q[ch] && u_order.late_fast_q[ch])) begin
+        inv_stage = 1'b0;
+      end
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.stage_entry_q[ch][i]) begin
+          if (!valid[i] || write[i] != ch[0] || state[i] != 3'd3) begin
+            inv_stage = 1'b0;
+          end
+          for (int j = 0; j < DEPTH; j++) begin
+            if (issued[j] && depend[j][i]) begin
+              inv_stage = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
   a_inv_ids :
   assert property (@(posedge clk_i) inv_ids);
+
+  a_inv_stage :
+  assert property (@(posedge clk_i) !initialized || inv_stage);
 
   a_inv_entries :
   assert property (@(posedge clk_i) !initialized || inv_entries);
@@ -724,10 +818,23 @@ module lgn_tbu_epoch_formal
       !prev_epoch_empty);
 
   // A translation taken before a flip is never bound after it. A load at the handshake binds
-  // the compare of its own cycle, and its page reaches the slave one cycle later.
+  // the compare of its own cycle, and its page reaches the slave one cycle later. An issue from
+  // the table binds the translation of the entry it chooses, or the answer for an owner.
+  logic [1:0] bound_stamp;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      bound_stamp[ch] = 1'b0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.issue_now[ch][i]) begin
+          bound_stamp[ch] |= u_order.ready_any[ch] ? u_order.held_q[i].ppn[0] : held_stamped.ppn[0];
+        end
+      end
+    end
+  end
+
   a_bind_fresh :
   assert property (@(posedge clk_i) !initialized || flip ||
-      ((!dn_load[0] || dn_fast[0] || loaded[0].addr[PAGE_W] == epoch_q) &&
-       (!dn_load[1] || dn_fast[1] || loaded[1].addr[PAGE_W] == epoch_q)));
+      ((!u_order.table_load[0] || bound_stamp[0] == epoch_q) &&
+       (!u_order.table_load[1] || bound_stamp[1] == epoch_q)));
 
 endmodule

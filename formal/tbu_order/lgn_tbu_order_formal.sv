@@ -217,7 +217,7 @@ module lgn_tbu_order_formal
       .wr_err_valid_o     (wr_err_valid),
       .wr_err_id_o        (wr_err_id),
       .wr_err_take_i      (wr_err_take),
-      .issued_o           (dispatched),
+      .sent_o             (dispatched),
       .term_o             (term),
       .w_drop_done_i      (w_drop_done),
       .w_drop_index_i     (w_drop_index),
@@ -608,6 +608,7 @@ module lgn_tbu_order_formal
   // vector holds one bit a clause, so that a failed induction step names the clause.
   localparam logic [2:0] ST_LOOKUP = 3'd0;
   localparam logic [2:0] ST_WAIT = 3'd1;
+  localparam logic [2:0] ST_ISSUED = 3'd3;
   localparam logic [2:0] ST_NEW = 3'd6;
   localparam logic [2:0] ST_ERROR = 3'd5;
 
@@ -616,6 +617,7 @@ module lgn_tbu_order_formal
   logic [DEPTH-1:0]            tbl_id;
   logic [DEPTH-1:0]            tbl_staged;
   logic [DEPTH-1:0]            tbl_issued;
+  logic [DEPTH-1:0]            tbl_sent;
   logic [DEPTH-1:0]            tbl_passed;
   logic [DEPTH-1:0][      2:0] tbl_state;
   logic [DEPTH-1:0][DEPTH-1:0] tbl_dep_id;
@@ -624,6 +626,7 @@ module lgn_tbu_order_formal
   assign tbl_valid  = u_order.valid_q;
   assign tbl_write  = u_order.write_q;
   assign tbl_issued = u_order.issued;
+  assign tbl_sent   = dispatched;
   assign tbl_passed = u_order.passed;
 
   always_comb begin
@@ -739,10 +742,10 @@ module lgn_tbu_order_formal
         if (tbl_valid[i] && (tbl_id[i] == b[0])) begin
           if (tbl_write[i]) begin
             tbl_wr_count[b] += 1'b1;
-            tbl_wr_issued[b] += CNT_W'(tbl_issued[i]);
+            tbl_wr_issued[b] += CNT_W'(tbl_sent[i]);
           end else begin
             tbl_rd_count[b] += 1'b1;
-            tbl_rd_issued[b] += CNT_W'(tbl_issued[i]);
+            tbl_rd_issued[b] += CNT_W'(tbl_sent[i]);
             tbl_rd_error[b] += CNT_W'(tbl_state[i] == ST_ERROR);
           end
         end
@@ -884,15 +887,15 @@ module lgn_tbu_order_formal
       inv_watched_rd[1] &= !tbl_long[i] || (rd_track && (IDX_W'(i) == rd_index));
     end
     inv_watched_rd[2] = !(dn.ar_valid && dn.ar_len[0]) ||
-        (rd_live && tbl_issued[rd_index] && !dn_rd_seen && (dn.ar_id[0] == rd_id));
-    inv_watched_rd[3] = !(rd_live && tbl_issued[rd_index] && !dn_rd_seen) ||
+        (rd_live && tbl_sent[rd_index] && !dn_rd_seen && (dn.ar_id[0] == rd_id));
+    inv_watched_rd[3] = !(rd_live && tbl_sent[rd_index] && !dn_rd_seen) ||
         (dn.ar_valid && dn.ar_len[0]);
     inv_watched_rd[4] = dn_rd_watched == (rd_live && dn_rd_seen);
     inv_watched_rd[5] = !dn_rd_watched || (dn_rd_ahead == rd_older);
     inv_watched_rd[6] = !rd_live || (wide(rd_ahead) == wide(rd_older) + wide(skid_r_last[rd_id]));
     inv_watched_rd[7] = !(rd_track && !rd_live) || (rd_ahead == '0);
     inv_watched_rd[8] = !rd_live || ((tbl_id[rd_index] == rd_id) &&
-        (!dn_rd_seen || tbl_issued[rd_index]));
+        (!dn_rd_seen || tbl_sent[rd_index]));
 
     // every burst but the watched one has a single beat
     inv_watched_rd[9] = !u_error_resp.u_r_skid.main_valid ||
@@ -979,11 +982,11 @@ module lgn_tbu_order_formal
       inv_watched_wr[4] &= !((CNT_W'(i) < dn_w_count) && dn_w_watch[i]) || (dn_w_ids[i] == wr_id);
     end
     inv_watched_wr[5] = !(dn.aw_valid && dn.aw_addr[0]) ||
-        (wr_live && tbl_issued[wr_index] && !dn_wr_watched && (dn.aw_id[0] == wr_id));
-    inv_watched_wr[6] = !(wr_live && tbl_issued[wr_index] && !dn_wr_watched) ||
+        (wr_live && tbl_sent[wr_index] && !dn_wr_watched && (dn.aw_id[0] == wr_id));
+    inv_watched_wr[6] = !(wr_live && tbl_sent[wr_index] && !dn_wr_watched) ||
         (dn.aw_valid && dn.aw_addr[0]);
     inv_watched_wr[7] = !(dn.aw_valid && dn.aw_addr[1]) || !wr_track || wr_passed ||
-        tbl_passed[wr_index];
+        tbl_sent[wr_index] || term[wr_index];
     inv_watched_wr[8] = !(dn.aw_valid && dn.aw_addr[0] && dn.aw_addr[1]);
     inv_watched_wr[9] = (dn_w_watch_count <= CNT_W'(1)) &&
         ((dn_w_watch_count == CNT_W'(1)) == (wr_live && dn_wr_watched && !dn_wr_watched_done));
@@ -991,7 +994,7 @@ module lgn_tbu_order_formal
     inv_watched_wr[11] = !dn_wr_watched_done || (dn_wr_ahead == wr_older);
     inv_watched_wr[12] = !wr_track || (wr_ahead == wr_older);
     inv_watched_wr[13] = !wr_live || ((tbl_id[wr_index] == wr_id) &&
-        (!dn_wr_watched || tbl_issued[wr_index]));
+        (!dn_wr_watched || tbl_sent[wr_index]));
     inv_watched_wr[14] = (dn_w_watch_count == '0) ||
         (wide(wr_older) == wide(dn_w_before) + wide(dn_wr_done[wr_id]));
     inv_watched_wr[15] = !(dn.aw_valid && dn.aw_addr[0]) ||
@@ -1024,8 +1027,8 @@ module lgn_tbu_order_formal
   i_slots :
   assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_slots));
 
-  // the downstream address register holds the newest issued transaction of its channel (of its
-  // ID for reads)
+  // the downstream address register holds the newest transaction of its channel (of its ID for
+  // reads) that has left the issue stage
   logic [1:0] dn_reg_found;
   always_comb begin
     dn_reg_found = '0;
@@ -1033,9 +1036,9 @@ module lgn_tbu_order_formal
       logic newest;
       newest = 1'b1;
       for (int j = 0; j < DEPTH; j++) begin
-        newest &= !(tbl_issued[j] && (tbl_write[i] ? tbl_dep_write[j][i] : tbl_dep_id[j][i]));
+        newest &= !(tbl_sent[j] && (tbl_write[i] ? tbl_dep_write[j][i] : tbl_dep_id[j][i]));
       end
-      if (tbl_valid[i] && tbl_issued[i] && newest) begin
+      if (tbl_valid[i] && tbl_sent[i] && newest) begin
         dn_reg_found[0] |= !tbl_write[i] && (tbl_id[i] == dn_reg_id[0]) &&
             (u_order.ax_view[i].attr.len[0] == dn.ar_len[0]);
         dn_reg_found[1] |= tbl_write[i] && (tbl_id[i] == dn_reg_id[1]) &&
@@ -1047,6 +1050,31 @@ module lgn_tbu_order_formal
   i_dn_reg :
   assert property (@(posedge clk_i) !initialized || !rst_ni ||
       ((u_downstream.valid_q & ~dn_reg_found) == '0));
+
+  // The issue stage holds one issued entry of its channel, the newest issued one of its ID (of
+  // the channel for writes), and never beside an entry loaded at its handshake.
+  logic [2:0] inv_stage;
+  always_comb begin
+    inv_stage = '1;
+    for (int ch = 0; ch < 2; ch++) begin
+      inv_stage[0] &= ((u_order.stage_entry_q[ch] & (u_order.stage_entry_q[ch] - 1'b1)) == '0) &&
+          (u_order.stage_valid_q[ch] == (u_order.stage_entry_q[ch] != '0)) &&
+          !(u_order.stage_valid_q[ch] && u_order.late_fast_q[ch]);
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.stage_entry_q[ch][i]) begin
+          inv_stage[1] &= tbl_valid[i] && (tbl_write[i] == ch[0]) &&
+              (tbl_state[i] == ST_ISSUED) && !tbl_staged[i];
+          for (int j = 0; j < DEPTH; j++) begin
+            inv_stage[2] &= !(tbl_issued[j] && (tbl_write[i] ? tbl_dep_write[j][i] :
+                                                 tbl_dep_id[j][i]));
+          end
+        end
+      end
+    end
+  end
+
+  i_stage :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_stage));
 
   // hard cases: the watched read or write completes behind an earlier one of its ID, from
   // downstream or as a local error, and a later write goes downstream behind the watched one
