@@ -152,12 +152,37 @@ sending a second request. Reads keep per-ID order and writes keep AW
 order, because the TBU holds no write data. Translations of queued
 writes are still requested in parallel.
 
+The miss buffer's request register takes a queued entry first, else a
+new miss of AR or AW straight from its registered lookup. A miss of the
+table's lookup port or a prefetch is always queued first and sent one
+cycle later, because its grant follows the micro-TLB compare of the
+table's query in the same cycle.
+
+Each channel issues from the transaction table through an issue stage.
+The arbiter's one-hot choice among the eligible entries is registered
+there, and in the next cycle the stage reads the chosen entry's address
+fields and translation and loads the downstream address register. The
+stage holds its entry while the port does not take the register, and
+the arbiter chooses again only when the stage moves, so the table
+still issues one transaction a cycle on each channel. The order of
+issue is unchanged: ready entries first, then the owner of this
+cycle's answer, then a hit at the handshake. A hit at the handshake
+goes straight to the address register only when the stage is empty and
+no table entry is a candidate. The owner of an answer bypasses the
+stage when the stage is empty and no entry is ready, and is loaded
+straight from the answer as before. An entry in the stage counts as
+issued for the order of later transactions, but write data is
+forwarded only once its AW has left the stage.
+
 The TBU binds a transaction to its translation when it becomes
 eligible to issue, and counts bound transactions per one-bit epoch
-until their last response. An invalidation marker from the router
-clears matching micro-TLB entries and both filters in the cycle it
-arrives. A flip marker toggles the epoch and drops every translation
-still held by an unbound transaction.
+until their last response. A transaction is bound in the cycle the
+arbiter chooses it, so an entry that waits in the issue stage is
+already bound and counted. Its address is presented two cycles after
+that choice, or later while the port stalls. An invalidation marker
+from the router clears matching micro-TLB entries and both filters in
+the cycle it arrives. A flip marker toggles the epoch and drops every
+translation still held by an unbound transaction.
 
 Request arbiter and response router
 -----------------------------------
@@ -475,10 +500,12 @@ lookup that meets no other request at the arbiter:
      - Response in the router register.
    * - 7
      - Downstream ARVALID, the TBU's address register loaded straight
-       from the router register.
+       from the router register past the empty issue stage.
 
-A second probe adds two cycles, for 9. Four ports that miss in the
-same cycle add up to three cycles of arbitration to the last of them.
+A second probe adds two cycles, for 9. An owner whose channel has an
+entry in the issue stage or a ready entry waits one cycle or more
+behind it. Four ports that miss in the same cycle add up to three
+cycles of arbitration to the last of them.
 The combination of both reaches 12 cycles, two over the target, and
 is measured by the latency test. Queued fills add nothing, because
 lookups and second probes take the SRAM first.
