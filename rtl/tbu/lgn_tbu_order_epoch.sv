@@ -35,6 +35,9 @@ module lgn_tbu_order_epoch #(
   logic [1:0] r_done_epoch;
   logic [1:0] b_done_epoch;
   logic [TBL_COUNT_W-1:0] count_left[2];
+  logic [TBL_COUNT_W-1:0] count_base[2];
+  logic [1:0] done_count[2];
+  logic [1:0] left_empty;
   logic [1:0] pending_q[2];
   logic [1:0] pending_d[2];
   logic prev_empty_d;
@@ -43,12 +46,16 @@ module lgn_tbu_order_epoch #(
     for (int e = 0; e < 2; e++) begin
       r_done_epoch[e] = |(r_done_i & (e[0] ? epoch_i : ~epoch_i));
       b_done_epoch[e] = |(b_done_i & (e[0] ? epoch_i : ~epoch_i));
-      count_left[e] = count_q[e] + TBL_COUNT_W'(pending_q[e]) - TBL_COUNT_W'(r_done_epoch[e]) -
-          TBL_COUNT_W'(b_done_epoch[e]);
+      count_base[e]   = count_q[e] + TBL_COUNT_W'(pending_q[e]);
       if (late_epoch_i == e[0]) begin
-        count_left[e] = count_left[e] + TBL_COUNT_W'(late_fast_i[0]) +
-            TBL_COUNT_W'(late_fast_i[1]);
+        count_base[e] = count_base[e] + TBL_COUNT_W'(late_fast_i[0]) + TBL_COUNT_W'(late_fast_i[1]);
       end
+      done_count[e] = 2'(r_done_epoch[e]) + 2'(b_done_epoch[e]);
+      count_left[e] = count_base[e] - TBL_COUNT_W'(done_count[e]);
+
+      // The completions arrive late from the downstream response IDs, so the report compares the
+      // count before them with their number instead of testing the difference for zero.
+      left_empty[e] = count_base[e] == TBL_COUNT_W'(done_count[e]);
       count_d[e] = count_left[e];
       pending_d[e] = '0;
       if (current_epoch_q == e[0]) begin
@@ -59,10 +66,9 @@ module lgn_tbu_order_epoch #(
     // After a flip the previous epoch is the one that took this cycle's issues. An issue at a
     // handshake of this cycle is counted next cycle, so a handshake makes the answer wait a cycle.
     if (flip_i) begin
-      prev_empty_d = (table_load_i == '0) && (new_fire_i == '0) &&
-          (count_left[current_epoch_q] == '0);
+      prev_empty_d = (table_load_i == '0) && (new_fire_i == '0) && left_empty[current_epoch_q];
     end else begin
-      prev_empty_d = count_left[!current_epoch_q] == '0;
+      prev_empty_d = left_empty[!current_epoch_q];
     end
   end
 
