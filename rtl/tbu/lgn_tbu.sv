@@ -94,7 +94,10 @@ module lgn_tbu
   logic prefetch_room;
 
   logic table_lookup;
-  lookup_t table_query;
+  logic table_next_valid;
+  lookup_t table_next_query;
+  // query of the table's lookup port, chosen a cycle ahead between the table and the prefetches
+  lookup_t port_query_q;
 
   logic [1:0] prefetch_valid_q;
   lookup_t prefetch_q[2];
@@ -117,14 +120,12 @@ module lgn_tbu
     query[LP_AW] =
         lookup_of(1'b1, up.aw_addr[VA_W-1:PAGE_W], up.aw_user, up.aw_prot[2], up.aw_prot[0]);
     prefetch_take = '0;
-    query[LP_TBL] = table_query;
+    query[LP_TBL] = port_query_q;
     if (!table_lookup) begin
       if (prefetch_valid_q[0]) begin
         prefetch_take[0] = 1'b1;
-        query[LP_TBL] = prefetch_q[0];
       end else if (prefetch_valid_q[1]) begin
         prefetch_take[1] = 1'b1;
-        query[LP_TBL] = prefetch_q[1];
       end
     end
     // the miss buffer is matched by the registered lookup of AR and AW
@@ -258,25 +259,42 @@ module lgn_tbu
   end
 
   // Next-page prefetch, one pending per channel, triggered by the registered lookup or a fill.
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      prefetch_valid_q <= '0;
-    end else begin
-      for (int ch = 0; ch < 2; ch++) begin
-        if (new_page[ch] && (pf_dist_q != '0)) begin
-          prefetch_valid_q[ch] <= 1'b1;
-        end else if (prefetch_take[ch]) begin
-          prefetch_valid_q[ch] <= 1'b0;
-        end
+  logic [1:0] prefetch_valid_d;
+  lookup_t prefetch_d[2];
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      prefetch_valid_d[ch] = prefetch_valid_q[ch];
+      if (new_page[ch] && (pf_dist_q != '0)) begin
+        prefetch_valid_d[ch] = 1'b1;
+      end else if (prefetch_take[ch]) begin
+        prefetch_valid_d[ch] = 1'b0;
       end
+      prefetch_d[ch] = new_page[ch] ? page_query[ch] : prefetch_q[ch];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int ch = 0; ch < 2; ch++) begin
-      if (new_page[ch]) begin
-        prefetch_q[ch] <= page_query[ch];
-      end
+    if (!rst_ni) begin
+      prefetch_valid_q <= '0;
+    end else begin
+      prefetch_valid_q <= prefetch_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prefetch_q <= prefetch_d;
+  end
+
+  // The table's lookup port takes the table's query, else the waiting prefetch of AR, else of AW.
+  // The choice is made a cycle ahead from the next state of the same registers, so that no select
+  // on the lookup grant lies ahead of the micro-TLB compare.
+  always_ff @(posedge clk_i) begin
+    if (table_next_valid || (prefetch_valid_d == '0)) begin
+      port_query_q <= table_next_query;
+    end else if (prefetch_valid_d[0]) begin
+      port_query_q <= prefetch_d[0];
+    end else begin
+      port_query_q <= prefetch_d[1];
     end
   end
 
@@ -326,7 +344,8 @@ module lgn_tbu
       .late_gnt_i         (alloc_gnt[1:0]),
       .late_gnt_slot_i    (alloc_slot[0:1]),
       .lookup_valid_o     (table_lookup),
-      .lookup_query_o     (table_query),
+      .lookup_next_valid_o(table_next_valid),
+      .lookup_next_query_o(table_next_query),
       .lookup_hit_i       (hit[LP_TBL]),
       .lookup_held_i      (table_held),
       .lookup_match_i     (match[LP_TBL]),

@@ -27,9 +27,10 @@ module lgn_tbu_order
     input  logic  [          1:0] late_gnt_i,
     input  logic  [ MB_IDX_W-1:0] late_gnt_slot_i  [2],
 
-    // lookup again for a transaction without a translation
+    // lookup again for a transaction without a translation, and the one of the next cycle
     output logic                    lookup_valid_o,
-    output lookup_t                 lookup_query_o,
+    output logic                    lookup_next_valid_o,
+    output lookup_t                 lookup_next_query_o,
     input  logic                    lookup_hit_i,
     input  held_t                   lookup_held_i,
     input  logic                    lookup_match_i,
@@ -479,16 +480,15 @@ module lgn_tbu_order
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    lookup_query_o <= lookup_of(
-        lookup_write,
-        lookup_ax.addr[VA_W-1:PAGE_W],
-        lookup_ax.attr.user,
-        lookup_ax.attr.prot[2],
-        lookup_ax.attr.prot[0]
-    );
-  end
-
+  // the query is registered where the table's lookup port meets the prefetches
+  assign lookup_next_query_o = lookup_of(
+      lookup_write,
+      lookup_ax.addr[VA_W-1:PAGE_W],
+      lookup_ax.attr.user,
+      lookup_ax.attr.prot[2],
+      lookup_ax.attr.prot[0]
+  );
+  assign lookup_next_valid_o = lookup_next_any;
   assign lookup_valid_o = lookup_any;
 
   order_state_e new_state[2];
