@@ -143,7 +143,10 @@ upper page bits is formed by a prefix tree of AND gates. The prefetch
 is offered to the table's lookup port three cycles after the handshake
 of a hit that enters a new page, or three cycles after the answer of a
 miss that does. Table lookups go ahead of it, and a later new page of
-the same channel replaces a prefetch that is still waiting.
+the same channel replaces a prefetch that is still waiting. The query
+of the table's lookup port is chosen one cycle ahead, from the table's
+next lookup and the next state of the prefetch registers, and
+registered, so the micro-TLB compare of that port starts from a flop.
 
 A miss, a transaction that has to wait for its turn, and a prefetch
 each take one of 16 miss-buffer entries, shared by both channels. A miss
