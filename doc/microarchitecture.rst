@@ -143,7 +143,10 @@ upper page bits is formed by a prefix tree of AND gates. The prefetch
 is offered to the table's lookup port three cycles after the handshake
 of a hit that enters a new page, or three cycles after the answer of a
 miss that does. Table lookups go ahead of it, and a later new page of
-the same channel replaces a prefetch that is still waiting.
+the same channel replaces a prefetch that is still waiting. The query
+of the table's lookup port is chosen one cycle ahead, from the table's
+next lookup and the next state of the prefetch registers, and
+registered, so the micro-TLB compare of that port starts from a flop.
 
 A miss, a transaction that has to wait for its turn, and a prefetch
 each take one of 16 miss-buffer entries, shared by both channels. A miss
@@ -152,12 +155,37 @@ sending a second request. Reads keep per-ID order and writes keep AW
 order, because the TBU holds no write data. Translations of queued
 writes are still requested in parallel.
 
+The miss buffer's request register takes a queued entry first, else a
+new miss of AR or AW straight from its registered lookup. A miss of the
+table's lookup port or a prefetch is always queued first and sent one
+cycle later, because its grant follows the micro-TLB compare of the
+table's query in the same cycle.
+
+Each channel issues from the transaction table through an issue stage.
+The arbiter's one-hot choice among the eligible entries is registered
+there, and in the next cycle the stage reads the chosen entry's address
+fields and translation and loads the downstream address register. The
+stage holds its entry while the port does not take the register, and
+the arbiter chooses again only when the stage moves, so the table
+still issues one transaction a cycle on each channel. The order of
+issue is unchanged: ready entries first, then the owner of this
+cycle's answer, then a hit at the handshake. A hit at the handshake
+goes straight to the address register only when the stage is empty and
+no table entry is a candidate. The owner of an answer bypasses the
+stage when the stage is empty and no entry is ready, and is loaded
+straight from the answer as before. An entry in the stage counts as
+issued for the order of later transactions, but write data is
+forwarded only once its AW has left the stage.
+
 The TBU binds a transaction to its translation when it becomes
 eligible to issue, and counts bound transactions per one-bit epoch
-until their last response. An invalidation marker from the router
-clears matching micro-TLB entries and both filters in the cycle it
-arrives. A flip marker toggles the epoch and drops every translation
-still held by an unbound transaction.
+until their last response. A transaction is bound in the cycle the
+arbiter chooses it, so an entry that waits in the issue stage is
+already bound and counted. Its address is presented two cycles after
+that choice, or later while the port stalls. An invalidation marker
+from the router clears matching micro-TLB entries and both filters in
+the cycle it arrives. A flip marker toggles the epoch and drops every
+translation still held by an unbound transaction.
 
 Request arbiter and response router
 -----------------------------------
@@ -509,10 +537,12 @@ lookup that meets no other request at the arbiter:
      - Response in the router register.
    * - 7
      - Downstream ARVALID, the TBU's address register loaded straight
-       from the router register.
+       from the router register past the empty issue stage.
 
-A second probe adds two cycles, for 9. Four ports that miss in the
-same cycle add up to three cycles of arbitration to the last of them.
+A second probe adds two cycles, for 9. An owner whose channel has an
+entry in the issue stage or a ready entry waits one cycle or more
+behind it. Four ports that miss in the same cycle add up to three
+cycles of arbitration to the last of them.
 The combination of both reaches 12 cycles, two over the target, and
 is measured by the latency test. Queued fills add nothing, because
 lookups and second probes take the SRAM first.
