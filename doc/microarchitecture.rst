@@ -152,12 +152,15 @@ sending a second request. Reads keep per-ID order and writes keep AW
 order, because the TBU holds no write data. Translations of queued
 writes are still requested in parallel.
 
-The TBU binds a transaction to its translation when it becomes
-eligible to issue, and counts bound transactions per one-bit epoch
-until their last response. An invalidation marker from the router
-clears matching micro-TLB entries and both filters in the cycle it
-arrives. A flip marker toggles the epoch and drops every translation
-still held by an unbound transaction.
+The TBU binds a transaction to its translation when it becomes eligible
+to issue, and counts bound transactions per one-bit epoch until their
+last response. The completions of a cycle are registered per epoch and
+taken off the counts in the next cycle, to keep the downstream response
+IDs off the counts. A count is never low, and the previous-epoch report
+rises in the second cycle after the last response of its epoch. An
+invalidation marker from the router clears matching micro-TLB entries
+and both filters in the cycle it arrives. A flip marker toggles the
+epoch and drops every translation still held by an unbound transaction.
 
 Request arbiter and response router
 -----------------------------------

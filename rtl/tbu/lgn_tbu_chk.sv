@@ -112,8 +112,9 @@ module lgn_tbu_chk
                    (epoch_count[1] <= TBL_COUNT_W'(TBL_DEPTH)))
   else $error("epoch count above the table depth");
 
-  assert property (($countones(table_valid) >= epoch_count[0] + epoch_count[1]))
-  else $error("more bound transactions than table entries");
+  // the counts take a completion off one cycle after its entry is freed
+  assert property (($countones($past(table_valid)) >= epoch_count[0] + epoch_count[1]))
+  else $error("more bound transactions than table entries of the last cycle");
 
   assert property (idle |-> !stalled && (table_valid == '0) && !req_valid)
   else $error("idle with work held");

@@ -60,6 +60,7 @@ bind lgn_tbu lgn_tbu_formal_chk #(
     .epoch           (u_order.current_epoch_q),
     .epoch_count     (u_order.u_epoch.count_q),
     .epoch_pending   (u_order.u_epoch.pending_q),
+    .epoch_done      (u_order.u_epoch.done_q),
     .dep_write       (u_order.dep_write_q),
     .issued          (u_order.issued),
     .lookup_any      (u_order.lookup_any),

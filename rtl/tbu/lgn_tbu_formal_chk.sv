@@ -76,6 +76,7 @@ module lgn_tbu_formal_chk
     input logic                                  epoch,
     input logic [TBL_COUNT_W-1:0]                epoch_count  [2],
     input logic [            1:0]                epoch_pending[2],
+    input logic [            1:0]                epoch_done   [2],
     input logic [  TBL_DEPTH-1:0][TBL_DEPTH-1:0] dep_write,
     input logic [  TBL_DEPTH-1:0]                issued,
     input logic                                  lookup_any,
@@ -642,7 +643,8 @@ module lgn_tbu_formal_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) inv_bound)
   else $error("lgn_tbu: bound table entries out of step with their loads and completions");
 
-  // epoch counts against the bound entries of each epoch, and the report against the counts
+  // epoch counts against the bound entries of each epoch, and the report against the counts. The
+  // counts still hold the completions of the last cycle, whose entries are free already.
   logic inv_count;
   always_comb begin
     inv_count = (epoch == epoch_q) && (late_pending == '0 || late_epoch == epoch_last_q);
@@ -660,7 +662,8 @@ module lgn_tbu_formal_chk
                                 table_epoch[load_index_q[ch]] == e[0]);
       end
       late_count = (late_epoch == e[0]) ? int'(late_fast[0]) + int'(late_fast[1]) : 0;
-      if (int'(epoch_count[e]) + int'(epoch_pending[e]) + late_count != in_epoch ||
+      if (int'(epoch_count[e]) + int'(epoch_pending[e]) + late_count !=
+          in_epoch + int'(epoch_done[e]) ||
           int'(epoch_pending[e]) != loaded_in_epoch) begin
         inv_count = 1'b0;
       end

@@ -26,7 +26,9 @@ module lgn_tbu_order_epoch #(
   // At most one read and one write complete in a cycle, the oldest of their ID. The issues of a
   // cycle are added in the next one and held apart in the pending counts until then; those
   // straight from the handshake are taken from the registered lookup, with the epoch of their
-  // handshake, so that the hit reaches no count.
+  // handshake, so that the hit reaches no count. Completions are registered per epoch and taken
+  // off a cycle later, to keep the downstream response IDs off the counts and the empty flag. The
+  // previous epoch then reads empty one cycle after its last response.
   logic current_epoch_q;
   logic [TBL_COUNT_W-1:0] count_q[2];
   logic prev_empty_q;
@@ -37,14 +39,16 @@ module lgn_tbu_order_epoch #(
   logic [TBL_COUNT_W-1:0] count_left[2];
   logic [1:0] pending_q[2];
   logic [1:0] pending_d[2];
+  logic [1:0] done_q[2];
+  logic [1:0] done_d[2];
   logic prev_empty_d;
   always_comb begin
     epoch_d = current_epoch_q ^ flip_i;
     for (int e = 0; e < 2; e++) begin
       r_done_epoch[e] = |(r_done_i & (e[0] ? epoch_i : ~epoch_i));
       b_done_epoch[e] = |(b_done_i & (e[0] ? epoch_i : ~epoch_i));
-      count_left[e] = count_q[e] + TBL_COUNT_W'(pending_q[e]) - TBL_COUNT_W'(r_done_epoch[e]) -
-          TBL_COUNT_W'(b_done_epoch[e]);
+      done_d[e] = 2'(r_done_epoch[e]) + 2'(b_done_epoch[e]);
+      count_left[e] = count_q[e] + TBL_COUNT_W'(pending_q[e]) - TBL_COUNT_W'(done_q[e]);
       if (late_epoch_i == e[0]) begin
         count_left[e] = count_left[e] + TBL_COUNT_W'(late_fast_i[0]) +
             TBL_COUNT_W'(late_fast_i[1]);
@@ -73,6 +77,8 @@ module lgn_tbu_order_epoch #(
       count_q[1] <= '0;
       pending_q[0] <= '0;
       pending_q[1] <= '0;
+      done_q[0] <= '0;
+      done_q[1] <= '0;
       prev_empty_q <= 1'b1;
     end else begin
       current_epoch_q <= epoch_d;
@@ -80,6 +86,8 @@ module lgn_tbu_order_epoch #(
       count_q[1] <= count_d[1];
       pending_q[0] <= pending_d[0];
       pending_q[1] <= pending_d[1];
+      done_q[0] <= done_d[0];
+      done_q[1] <= done_d[1];
       prev_empty_q <= prev_empty_d;
     end
   end
