@@ -602,6 +602,7 @@ module lgn_tbu_epoch_formal
       logic [DEPTH-1:0] loaded_in_epoch;
       logic [CNT_W-1:0] late_count;
       logic [CNT_W-1:0] counted;
+      logic [CNT_W-1:0] completed;
       logic [CNT_W-1:0] bound_entries;
       logic [CNT_W-1:0] loaded_entries;
       in_epoch = issued & (e[0] ? entry_epoch : ~entry_epoch);
@@ -614,11 +615,13 @@ module lgn_tbu_epoch_formal
       late_count = (u_order.late_epoch_q == e[0]) ?
           CNT_W'(u_order.late_fast_q[0]) + CNT_W'(u_order.late_fast_q[1]) : '0;
       counted = CNT_W'(u_order.u_epoch.count_q[e]) + CNT_W'(u_order.u_epoch.pending_q[e]);
+      completed = CNT_W'(u_order.u_epoch.done_q[e]);
       bound_entries = ones(in_epoch);
       loaded_entries = ones(loaded_in_epoch);
-      if (counted + late_count != bound_entries ||
+      if (counted + late_count != bound_entries + completed ||
           CNT_W'(u_order.u_epoch.pending_q[e]) != loaded_entries ||
-          CNT_W'(ev_recent[e]) != CNT_W'(u_order.u_epoch.pending_q[e]) || ev_bound[e] != counted) begin
+          CNT_W'(ev_recent[e]) != CNT_W'(u_order.u_epoch.pending_q[e]) ||
+          ev_bound[e] + completed != counted) begin
         inv_count = 1'b0;
       end
     end
@@ -678,13 +681,13 @@ module lgn_tbu_epoch_formal
   assert property (@(posedge clk_i) !initialized || inv_watch);
 
   // Reach of the proof: a flip that leaves an ID with bound transactions in both epochs, and the
-  // previous epoch reported empty in the cycle after its last transaction completes, one that
+  // previous epoch reported empty two cycles after its last transaction completes, one that
   // waited behind an earlier one of its ID, while a later one of that ID stays bound.
   logic [DEPTH-1:0] crossed;
   logic [DEPTH-1:0] queued;
   logic [DEPTH-1:0] crossed_q;
   logic [DEPTH-1:0] queued_q;
-  logic queued_done_q;
+  logic [1:0] queued_done_q;
   logic prev_empty_last_q;
 
   always_comb begin
@@ -700,13 +703,14 @@ module lgn_tbu_epoch_formal
     if (!rst_ni) begin
       crossed_q <= '0;
       queued_q <= '0;
-      queued_done_q <= 1'b0;
+      queued_done_q <= '0;
       prev_empty_last_q <= 1'b1;
     end else begin
       crossed_q <= (crossed_q | crossed) & valid & ~free_now;
       queued_q <= (queued_q | queued) & valid & ~free_now;
-      queued_done_q <= ((queued_q | queued) & free_now & issued &
-                        (epoch_q ? ~entry_epoch : entry_epoch)) != '0;
+      queued_done_q[0] <= ((queued_q | queued) & free_now & issued &
+                           (epoch_q ? ~entry_epoch : entry_epoch)) != '0;
+      queued_done_q[1] <= queued_done_q[0];
       prev_empty_last_q <= prev_epoch_empty;
     end
   end
@@ -716,7 +720,7 @@ module lgn_tbu_epoch_formal
 
   c_prev_empty :
   cover property (@(posedge clk_i) initialized && prev_epoch_empty && !prev_empty_last_q &&
-      queued_done_q && (crossed_q & issued) != '0);
+      queued_done_q[1] && (crossed_q & issued) != '0);
 
   // the previous epoch is reported empty only once its every bound transaction has completed
   a_prev_epoch_empty :

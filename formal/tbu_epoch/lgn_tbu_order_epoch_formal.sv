@@ -51,6 +51,7 @@ module lgn_tbu_order_epoch_formal #(
   logic [1:0][CNT_W-1:0] bound;
   logic [1:0][CNT_W-1:0] bound_d;
   logic [1:0][1:0] done;
+  logic [1:0][1:0] done_q;
   logic [1:0][1:0] recent;
 
   always_comb begin
@@ -70,11 +71,13 @@ module lgn_tbu_order_epoch_formal #(
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       bound <= '0;
+      done_q <= '0;
       recent <= '0;
       fire_q <= '0;
       late_epoch_q <= 1'b0;
     end else begin
       bound <= bound_d;
+      done_q <= done;
       recent[epoch] <= 2'(table_load_i[0]) + 2'(table_load_i[1]);
       recent[!epoch] <= '0;
       fire_q <= new_fire_i;
@@ -94,9 +97,11 @@ module lgn_tbu_order_epoch_formal #(
   assume property (@(posedge clk_i) bound_d[0] + bound_d[1] <= CNT_W'(TBL_DEPTH));
 
   // The previous epoch is reported empty exactly when none of its transactions is bound and
-  // incomplete, and no handshake of the last cycle in it may have gone downstream directly.
+  // incomplete, none completed in the last cycle, and no handshake of the last cycle in it may
+  // have gone downstream directly.
   a_prev_empty :
   assert property (@(posedge clk_i) !initialized ||
-      prev_empty == (bound[!epoch] == '0 && !((fire_q != '0) && late_epoch_q != epoch)));
+      prev_empty == (bound[!epoch] == '0 && done_q[!epoch] == '0 &&
+                     !((fire_q != '0) && late_epoch_q != epoch)));
 
 endmodule
