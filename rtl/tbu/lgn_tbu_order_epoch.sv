@@ -28,7 +28,7 @@ module lgn_tbu_order_epoch #(
   // straight from the handshake are taken from the registered lookup, with the epoch of their
   // handshake, so that the hit reaches no count. Completions are registered per epoch and taken
   // off a cycle later, to keep the downstream response IDs off the counts and the empty flag. The
-  // previous epoch then reads empty one cycle after its last response.
+  // previous epoch then reads empty in the second cycle after its last response.
   logic current_epoch_q;
   logic [TBL_COUNT_W-1:0] count_q[2];
   logic prev_empty_q;
