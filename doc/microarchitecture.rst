@@ -182,7 +182,11 @@ eligible to issue, and counts bound transactions per one-bit epoch
 until their last response. A transaction is bound in the cycle the
 arbiter chooses it, so an entry that waits in the issue stage is
 already bound and counted. Its address is presented two cycles after
-that choice, or later while the port stalls. An invalidation marker
+that choice, or later while the port stalls. The completions of a
+cycle are registered per epoch and taken off the counts in the next
+cycle, to keep the downstream response IDs off the counts. A count is
+never low, and the previous-epoch report rises in the second cycle
+after the last response of its epoch. An invalidation marker
 from the router clears matching micro-TLB entries and both filters in
 the cycle it arrives. A flip marker toggles the epoch and drops every
 translation still held by an unbound transaction.
