@@ -1144,7 +1144,10 @@ The added latency of a transaction is the number of cycles from its
 upstream address handshake (cycle 0) to the first cycle in which the
 downstream AxVALID of that transaction is high, for a transaction that
 is at the head of its order when it arrives and meets a ready
-downstream port.
+downstream port. Each channel issues the transactions of its table
+through an issue stage that holds the entry chosen in the cycle before,
+so a transaction also waits for a channel that is issuing from its
+table. The cases below are measured on AR.
 
 .. list-table::
    :header-rows: 1
@@ -1152,10 +1155,19 @@ downstream port.
 
    * - Case
      - Added latency on AR and AW
-   * - Same-page filter or micro-TLB hit
+   * - Same-page filter or micro-TLB hit, no entry of the channel chosen
+       from the table in the cycle before and none ready
      - Exactly 1 cycle.
+   * - Same-page filter or micro-TLB hit in the cycle after the channel
+       chose a table entry, with no other entry ready
+     - Exactly 4 cycles. The hit joins the table as a ready entry two
+       cycles after its handshake and issues through the stage.
    * - Main-TLB hit
-     - At most 10 cycles (see `Targets`_ for the budget).
+     - At most 10 cycles (see `Targets`_ for the budget). An answer that
+       arrives in the cycle its channel chooses another ready entry
+       waits for that entry and takes 2 cycles more than alone. A miss
+       whose request meets a queued prefetch in the miss buffer's
+       request register is sent one cycle later.
 
 Write data is forwarded through one register stage. Upstream W beats
 are accepted in AW order, and the beats of a write only once its AW has
