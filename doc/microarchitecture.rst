@@ -226,10 +226,35 @@ unless the request is stale.
 The superpage array is compared in parallel with the first probe.
 
 Lookups and second probes take the SRAMs before fills. Fills are blind
-writes of one way held in a queue of eight. The head of the queue is
-kept in a register, read a cycle ahead, because the set of the fill
-selects the set's valid, pinned and PLRU bits for the victim choice in
-the cycle of the write. A fill is forced into the
+writes of one way held in a queue of eight, and each fill passes a
+victim stage and a write stage. In the victim stage, which runs in
+every cycle, the valid, pinned and PLRU bits of the set of the entry
+that will be the head of the queue in the next cycle are registered
+with the victim way chosen from them. That entry is the current head
+when the queue is not empty and no fill is written, the entry behind
+the head when a fill is written and at least two are queued, and the
+fill arriving in that cycle otherwise. The write stage is the cycle in
+which the head is granted. It writes the SRAM way of the registered
+victim, and the row from the registered bits merged with a
+compare-stage update of the same set in that cycle.
+
+The registered bits must equal the bits that the set holds at the
+start of the write stage, so every write of the victim cycle to the
+same set is forwarded into them and into the victim choice:
+
+* a compare-stage update of that set (touch, pin or scan clear),
+* the fill written in that cycle, so that two fills to one set in
+  consecutive cycles take two ways,
+* a clear of the whole array by an invalidate-all.
+
+A write of the victim cycle that takes the head's way away is seen in
+this way by the write, so a pin or a scan clear of the set between the
+two stages changes the victim. An invalidation also drops every queued
+fill as it passes, so no fill of the queue it flushed is written. The
+entry behind the head is found by a copy of the queue's set fields with
+its own pointer, so the set read by the victim stage never waits for
+the grant. The grant only chooses, at the end of the cycle, between the
+forwarded bits of the current head and those of the set that was read. A fill is forced into the
 SRAM when one queue entry is left, and a scan step that is due wins over
 a forced fill, so a scan gets at least one cycle in four. A lookup that
 misses while a fill of its page is still queued can create a duplicate,
@@ -316,8 +341,9 @@ The port never holds back a second probe or an operation, and no update
 waits longer than one cycle.
 
 The valid, pinned and PLRU bits of each set are flops with two read
-ports. One reads the fill's set for the victim. The other reads the set
-that the SRAMs read, and its value is registered for the compare stage
+ports. One reads the set for the victim stage, which is the set of the
+entry behind the head while two or more fills are queued and the set of
+the arriving fill otherwise. The other reads the set that the SRAMs read, and its value is registered for the compare stage
 and the scan compare, with the update of the same cycle to that set
 forwarded. The compare stage writes back the whole row of the set it
 read (touch, pin or scan clear), and a fill writes the row of its own
