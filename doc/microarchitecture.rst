@@ -227,42 +227,44 @@ The superpage array is compared in parallel with the first probe.
 
 Lookups and second probes take the SRAMs before fills. Fills are blind
 writes of one way held in a queue of eight, and each fill passes a
-victim stage and a write stage. In the victim stage, which runs in
-every cycle, the valid, pinned and PLRU bits of the set of the entry
-that will be the head of the queue in the next cycle are registered
-with the victim way chosen from them. That entry is the current head
-when the queue is not empty and no fill is written, the entry behind
-the head when a fill is written and at least two are queued, and the
-fill arriving in that cycle otherwise. The write stage is the cycle in
-which the head is granted. It writes the SRAM way of the registered
-victim, and the row from the registered bits merged with a
-compare-stage update of the same set in that cycle.
+victim stage and a write stage. The victim stage runs in every cycle.
+It registers the valid, pinned and PLRU bits of the set of the entry
+that will be the head of the queue in the next cycle, with the victim
+way chosen from them. That entry is the current head when the queue is
+not empty and no fill is written, the entry behind the head when a fill
+is written and at least two are queued, and the fill arriving in that
+cycle otherwise. The write stage is the cycle in which the head is
+granted. It writes the SRAM way of the registered victim, and the row
+from the registered bits merged with a compare-stage update of the same
+set in that cycle. A fill is forced into the SRAM when one queue entry
+is left, and a scan step that is due wins over a forced fill, so a scan
+gets at least one cycle in four. A lookup that misses while a fill of
+its page is still queued can create a duplicate, which does no harm
+because a lookup takes the lowest matching way that allows the access
+and an invalidation clears every matching way. An invalidation waits at
+the stage's input while the compare stage still holds an earlier
+request, so every earlier response has either left or is marked stale
+when it passes.
 
-The registered bits must equal the bits that the set holds at the
-start of the write stage, so every write of the victim cycle to the
-same set is forwarded into them and into the victim choice:
+The registered bits must equal the bits that the set holds at the start
+of the write stage. Every write of the victim cycle to the same set is
+therefore forwarded into them and into the victim choice:
 
 * a compare-stage update of that set (touch, pin or scan clear),
 * the fill written in that cycle, so that two fills to one set in
   consecutive cycles take two ways,
 * a clear of the whole array by an invalidate-all.
 
-A write of the victim cycle that takes the head's way away is seen in
-this way by the write, so a pin or a scan clear of the set between the
-two stages changes the victim. An invalidation also drops every queued
-fill as it passes, so no fill of the queue it flushed is written. The
-entry behind the head is found by a copy of the queue's set fields with
-its own pointer, so the set read by the victim stage never waits for
-the grant. The grant only chooses, at the end of the cycle, between the
-forwarded bits of the current head and those of the set that was read. A fill is forced into the
-SRAM when one queue entry is left, and a scan step that is due wins over
-a forced fill, so a scan gets at least one cycle in four. A lookup that
-misses while a fill of its page is still queued can create a duplicate,
-which does no harm because a lookup takes the lowest matching way that
-allows the access and an invalidation clears every matching way. An
-invalidation waits at the stage's input while the compare stage still
-holds an earlier request, so every earlier response has either left or
-is marked stale when it passes.
+A pin or a scan clear of the set between the two stages thus
+changes the victim and the row that the write stage writes. An
+invalidate-all also drops every queued fill as it passes, so no fill
+whose victim was chosen before it is written. The entry behind the head
+is found by a copy of the queue's set fields with its own pointers and
+a register for that set, so the set read by the victim stage never
+waits for the grant. The grant only chooses, at the end of the cycle,
+between the forwarded bits of the current head and those of the set
+that was read, and the victim way of each candidate is found before
+that choice.
 
 The walker has no ready signal, so a fill that arrives while the queue
 holds eight and none is written in that cycle is dropped. A forced fill
