@@ -229,15 +229,15 @@ Lookups and second probes take the SRAMs before fills. Fills are blind
 writes of one way held in a queue of eight, and each fill passes a
 victim stage and a write stage. The victim stage runs in every cycle.
 It registers the valid, pinned and PLRU bits of the set of the entry
-that will be the head of the queue in the next cycle, with the victim
-way chosen from them. That entry is the current head when the queue is
-not empty and no fill is written, the entry behind the head when a fill
-is written and at least two are queued, and the fill arriving in that
-cycle otherwise. The write stage is the cycle in which the head is
-granted. It writes the SRAM way of the registered victim, and the row
-from the registered bits merged with a compare-stage update of the same
-set in that cycle. A fill is forced into the SRAM when one queue entry
-is left, and a scan step that is due wins over a forced fill, so a scan
+that will be the head of the queue in the next cycle. That entry is the
+current head when the queue is not empty and no fill is written, the
+entry behind the head when a fill is written and at least two are
+queued, and the fill arriving in that cycle otherwise. The write stage
+is the cycle in which the head is granted. It chooses the victim way
+from the registered bits, writes that SRAM way, and writes the row from
+the same bits merged with a compare-stage update of the same set in
+that cycle. A fill is forced into the SRAM when one queue entry is
+left, and a scan step that is due wins over a forced fill, so a scan
 gets at least one cycle in four. A lookup that misses while a fill of
 its page is still queued can create a duplicate, which does no harm
 because a lookup takes the lowest matching way that allows the access
@@ -246,25 +246,46 @@ the stage's input while the compare stage still holds an earlier
 request, so every earlier response has either left or is marked stale
 when it passes.
 
-The registered bits must equal the bits that the set holds at the start
-of the write stage. Every write of the victim cycle to the same set is
-therefore forwarded into them and into the victim choice:
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
 
-* a compare-stage update of that set (touch, pin or scan clear),
-* the fill written in that cycle, so that two fills to one set in
-  consecutive cycles take two ways,
-* a clear of the whole array by an invalidate-all.
+   * - Register
+     - Contents
+   * - Victim bits
+     - Valid, pinned and PLRU bits of the next head's set, with every
+       write of the cycle applied except a compare-stage update.
+   * - Held update
+     - Valid bit, set and row of the compare-stage update of the cycle
+       before.
+   * - Set behind the head
+     - Set of the queue entry behind the head, loaded a cycle ahead in
+       the same way as the head. It is kept in a copy of the queue's
+       set fields with its own pointers.
 
-A pin or a scan clear of the set between the two stages thus
-changes the victim and the row that the write stage writes. An
-invalidate-all also drops every queued fill as it passes, so no fill
-whose victim was chosen before it is written. The entry behind the head
-is found by a copy of the queue's set fields with its own pointers and
-a register for that set, so the set read by the victim stage never
-waits for the grant. The grant only chooses, at the end of the cycle,
-between the forwarded bits of the current head and those of the set
-that was read, and the victim way of each candidate is found before
-that choice.
+The bits that the write stage uses must equal the bits that the head's
+set holds at the start of that cycle. The writes of the victim cycle to
+the same set reach them as follows:
+
+* The fill written in that cycle is forwarded into the victim bits, so
+  two fills to one set in consecutive cycles take two ways.
+* A clear of the whole array by an invalidate-all clears the victim bits
+  and the held update.
+* A compare-stage update (touch, pin or scan clear) is held for one
+  cycle. In the next cycle the held row replaces the victim bits when
+  its set is the set of the head. A fill of the same set in the cycle of
+  the update has already merged the update into its own row, so that
+  update is not held.
+
+A pin or a scan clear of the set between the two stages thus changes
+the victim and the row that the write stage writes. An invalidate-all
+also drops every queued fill as it passes, so no fill whose bits were
+registered before it is written. The compare-stage hit comes late in
+its cycle and already drives the row writes of every set, so in the
+victim stage it only loads the held update. The grant only chooses, at
+the end of the cycle, between the bits of the current head and those
+of the set that was read, and the set read for the victim stage comes
+from registers, so it never waits for the grant.
 
 The walker has no ready signal, so a fill that arrives while the queue
 holds eight and none is written in that cycle is dropped. A forced fill
@@ -345,13 +366,13 @@ waits longer than one cycle.
 The valid, pinned and PLRU bits of each set are flops with two read
 ports. One reads the set for the victim stage, which is the set of the
 entry behind the head while two or more fills are queued and the set of
-the arriving fill otherwise. The other reads the set that the SRAMs read, and its value is registered for the compare stage
-and the scan compare, with the update of the same cycle to that set
-forwarded. The compare stage writes back the whole row of the set it
-read (touch, pin or scan clear), and a fill writes the row of its own
-set, winning its own way and the PLRU bits when both meet in one set. A
-count of pinned ways, moved by PINs and scan clears, tells whether any
-way is pinned.
+the arriving fill otherwise. The other reads the set that the SRAMs
+read, and its value is registered for the compare stage and the scan
+compare, with the update of the same cycle to that set forwarded. The
+compare stage writes back the whole row of the set it read (touch, pin
+or scan clear), and a fill writes the row of its own set, winning its
+own way and the PLRU bits when both meet in one set. A count of pinned
+ways, moved by PINs and scan clears, tells whether any way is pinned.
 
 TLB_SETS, SP_ENTRIES and TLB_FILLQ_DEPTH can be reduced below their
 package values for layout and proofs, never raised. TLB_SETS must be a
