@@ -114,6 +114,7 @@ module lgn_main_tlb
   logic [FILL_COUNT_W-1:0] fill_count;
   fill_slot_t fill_head;
   set_idx_t fill_set;
+  set_idx_t fill_next_set;
 
   logic inval_now;
   logic inval_busy;
@@ -206,6 +207,8 @@ module lgn_main_tlb
       .fill_i       (fill_go),
       .fill_set_i   (fill_set),
       .fill_entry_i (fill_head.entry),
+      .head_valid_i (!fill_empty),
+      .next_set_i   (fill_next_set),
       .touch_i      (set_touch),
       .touch_way_i  (set_way),
       .pin_i        (set_pin),
@@ -555,7 +558,8 @@ module lgn_main_tlb
 
   lgn_main_tlb_fill_queue #(
       .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH),
-      .T              (fill_slot_t)
+      .T              (fill_slot_t),
+      .SET_W          (TLB_SET_W)
   ) u_fill_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -570,10 +574,12 @@ module lgn_main_tlb
       .perm_i      (fill_data.entry.perm),
       .dirty_i     (fill_data.entry.dirty),
       .slot_i      (fill_slot),
+      .slot_set_i  (fill_slot.set),
       .pop_i       (fill_go),
       .head_o      (fill_head),
       .empty_o     (fill_empty),
-      .count_o     (fill_count)
+      .count_o     (fill_count),
+      .next_set_o  (fill_next_set)
   );
 
   // split nested entries since the last full clear

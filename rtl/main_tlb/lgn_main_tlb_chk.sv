@@ -6,7 +6,8 @@ module lgn_main_tlb_chk
     parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH,
     parameter int unsigned SP_PIN_LIMIT = SP_PIN_MAX,
     parameter int unsigned SP_COUNT_W = $clog2(lgn_pkg::SP_ENTRIES + 1),
-    parameter int unsigned FILL_COUNT_W = $clog2(TLB_FILLQ_DEPTH + 3)
+    parameter int unsigned FILL_COUNT_W = $clog2(TLB_FILLQ_DEPTH + 3),
+    parameter int unsigned FILL_PTR_W = $clog2(TLB_FILLQ_DEPTH + 2)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -26,8 +27,24 @@ module lgn_main_tlb_chk
     input logic step_forced,
     input logic fill_forced,
 
-    input logic [TLB_WAYS-1:0] fill_set_pinned,
+    input logic [ TLB_WAYS-1:0] fill_set_pinned,
     input logic [TLB_WAY_W-1:0] fill_way,
+
+    // victim stage: state the write stage uses, the row of the head's set, and the set behind
+    // the head
+    input logic fill_empty,
+    input logic [TLB_WAYS-1:0] head_state_valid,
+    input logic [TLB_WAYS-1:0] head_state_pinned,
+    input logic [PLRU_W-1:0] head_state_plru,
+    input logic [TLB_WAYS-1:0] head_row_valid,
+    input logic [TLB_WAYS-1:0] head_row_pinned,
+    input logic [PLRU_W-1:0] head_row_plru,
+    input logic [TLB_SET_W-1:0] behind_set,
+    input logic [TLB_SET_W-1:0] behind_slot_set,
+    input logic [FILL_PTR_W-1:0] fill_read_ptr,
+    input logic [FILL_PTR_W-1:0] fill_write_ptr,
+    input logic [FILL_PTR_W-1:0] set_write_ptr,
+    input logic [FILL_PTR_W-1:0] behind_ptr,
     input logic set_pin,
     input logic [WAY_COUNT_W-1:0] way_pinned_count,
     input logic sp_pin,
@@ -110,6 +127,21 @@ module lgn_main_tlb_chk
   fill_not_pinned_a :
   assert property (fill_go |-> !fill_set_pinned[fill_way])
   else $error("fill chose a pinned way");
+
+  // victim stage
+  victim_state_a :
+  assert property (!fill_empty |-> head_state_valid == head_row_valid &&
+                   head_state_pinned == head_row_pinned && head_state_plru == head_row_plru)
+  else $error("victim stage holds other state than the row of the head's set");
+
+  behind_ptr_a :
+  assert property (set_write_ptr == fill_write_ptr && behind_ptr == ((fill_read_ptr == FILL_PTR_W'(
+                   TLB_FILLQ_DEPTH + 1)) ? '0 : fill_read_ptr + 1'b1))
+  else $error("set copy of the fill queue lost its pointers");
+
+  behind_set_a :
+  assert property (fill_count >= FILL_COUNT_W'(2) |-> behind_set == behind_slot_set)
+  else $error("set behind the fill queue's head is not the queued one");
 
   // the sets count pinned ways only from PINs and scan clears
   pin_alone_a :

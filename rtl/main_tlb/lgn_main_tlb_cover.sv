@@ -28,7 +28,16 @@ module lgn_main_tlb_cover
 
     // full clear while some entry is pinned
     input logic clear_all,
-    input logic any_pinned_now
+    input logic any_pinned_now,
+
+    // writes forwarded into the victim stage, and the fill written from it
+    input logic victim_update,
+    input logic touch,
+    input logic pin,
+    input logic scan_clear,
+    input logic victim_fill,
+    input logic head_valid,
+    input logic set_fill
 );
 
   // an invalidation passes while a walk result arrives or waits to be written
@@ -98,5 +107,41 @@ module lgn_main_tlb_cover
   // INV_ALL op, which an INVAL_ALL command also sends
   cp_flush_clears_pin :
   cover property (@(posedge clk_i) disable iff (!rst_ni) clear_all && any_pinned_now);
+
+  // victim stage forwarding, each case followed by the fill that uses it
+  logic forward_touch_q;
+  logic forward_pin_q;
+  logic forward_clear_q;
+  logic forward_fill_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      forward_touch_q <= 1'b0;
+      forward_pin_q   <= 1'b0;
+      forward_clear_q <= 1'b0;
+      forward_fill_q  <= 1'b0;
+    end else begin
+      forward_touch_q <= victim_update && touch;
+      forward_pin_q   <= victim_update && pin;
+      forward_clear_q <= victim_update && scan_clear;
+      forward_fill_q  <= victim_fill;
+    end
+  end
+
+  cp_fill_behind_touch :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_touch_q && set_fill);
+
+  cp_fill_behind_pin :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_pin_q && set_fill);
+
+  cp_fill_behind_scan_clear :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_clear_q && set_fill);
+
+  cp_two_fills_one_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) forward_fill_q && set_fill);
+
+  // an invalidate-all meets a fill whose victim is already registered, and drops it
+  cp_clear_all_beside_victim :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) clear_all && head_valid);
 
 endmodule

@@ -15,10 +15,14 @@ module lgn_main_tlb_sets
     output logic       [ TLB_WAYS-1:0] read_valid_o,
     output logic       [ TLB_WAYS-1:0] read_pinned_o,
 
-    // way write of a fill, way chosen here
+    // way write of the fill queue's head, way chosen here
     input logic                       fill_i,
     input logic       [TLB_SET_W-1:0] fill_set_i,
     input tlb_entry_t                 fill_entry_i,
+
+    // victim stage: the queue holds a head, and the set of the entry that takes its place
+    input logic                 head_valid_i,
+    input logic [TLB_SET_W-1:0] next_set_i,
 
     // updates of the set read in the previous cycle
     input logic                 touch_i,
@@ -106,39 +110,55 @@ module lgn_main_tlb_sets
     end
   end
 
-  // state read ports: the fill's set for the victim, the read set for the compare stage
-  logic [TLB_WAYS-1:0] state_valid;
-  logic [TLB_WAYS-1:0] state_pinned;
-  logic [  PLRU_W-1:0] state_plru;
+  // lowest invalid way, else the PLRU way, else the lowest unpinned way
+  function automatic logic [TLB_WAY_W-1:0] victim_way(input logic [TLB_WAYS-1:0] valid,
+                                                      input logic [TLB_WAYS-1:0] pinned,
+                                                      input logic [PLRU_W-1:0] plru);
+    logic [TLB_WAY_W-1:0] plru_way;
+    plru_way = plru_victim(plru);
+    if (!(&valid)) begin
+      return lowest_way(~valid);
+    end else if (!pinned[plru_way]) begin
+      return plru_way;
+    end
+    return lowest_way(~pinned);
+  endfunction
+
+  // state read ports: the next head's set for the victim stage, the read set for the compare stage
+  logic [TLB_WAYS-1:0] next_state_valid;
+  logic [TLB_WAYS-1:0] next_state_pinned;
+  logic [  PLRU_W-1:0] next_state_plru;
   logic [TLB_WAYS-1:0] read_state_valid;
   logic [TLB_WAYS-1:0] read_state_pinned;
   logic [  PLRU_W-1:0] read_state_plru;
 
-  assign state_valid = valid_q[fill_set_i];
-  assign state_pinned = pinned_q[fill_set_i];
-  assign state_plru = plru_q[fill_set_i];
-  assign read_state_valid = valid_q[read_set_i];
+  assign next_state_valid  = valid_q[next_set_i];
+  assign next_state_pinned = pinned_q[next_set_i];
+  assign next_state_plru   = plru_q[next_set_i];
+  assign read_state_valid  = valid_q[read_set_i];
   assign read_state_pinned = pinned_q[read_set_i];
-  assign read_state_plru = plru_q[read_set_i];
+  assign read_state_plru   = plru_q[read_set_i];
 
-  // victim choice
-  logic [ TLB_WAYS-1:0] fill_valid;
-  logic [ TLB_WAYS-1:0] fill_pinned;
-  logic [TLB_WAY_W-1:0] fill_plru_way;
+  // the head's set: the bits registered by the victim stage, or the compare-stage update of the
+  // cycle before when it wrote that set
+  logic [TLB_WAYS-1:0] victim_valid_q;
+  logic [TLB_WAYS-1:0] victim_pinned_q;
+  logic [PLRU_W-1:0] victim_plru_q;
+  logic held_update_q;
+  set_idx_t held_set_q;
+  logic [TLB_WAYS-1:0] held_valid_q;
+  logic [TLB_WAYS-1:0] held_pinned_q;
+  logic [PLRU_W-1:0] held_plru_q;
+  logic head_held;
+  logic [TLB_WAYS-1:0] head_state_valid;
+  logic [TLB_WAYS-1:0] head_state_pinned;
+  logic [PLRU_W-1:0] head_state_plru;
 
-  assign fill_valid = state_valid;
-  assign fill_pinned = state_pinned;
-  assign fill_plru_way = plru_victim(state_plru);
-
-  always_comb begin
-    if (!(&fill_valid)) begin
-      fill_way = lowest_way(~fill_valid);
-    end else if (!fill_pinned[fill_plru_way]) begin
-      fill_way = fill_plru_way;
-    end else begin
-      fill_way = lowest_way(~fill_pinned);
-    end
-  end
+  assign head_held = held_update_q && (held_set_q == fill_set_i);
+  assign head_state_valid = head_held ? held_valid_q : victim_valid_q;
+  assign head_state_pinned = head_held ? held_pinned_q : victim_pinned_q;
+  assign head_state_plru = head_held ? held_plru_q : victim_plru_q;
+  assign fill_way = victim_way(head_state_valid, head_state_pinned, head_state_plru);
 
   // state of the set read in the previous cycle
   set_idx_t read_set_q;
@@ -177,15 +197,73 @@ module lgn_main_tlb_sets
   logic [PLRU_W-1:0] fill_row_plru;
 
   assign fill_merge = update && (read_set_q == fill_set_i);
-  assign fill_base_valid = fill_merge ? update_valid : state_valid;
-  assign fill_base_pinned = fill_merge ? update_pinned : state_pinned;
+  assign fill_base_valid = fill_merge ? update_valid : head_state_valid;
+  assign fill_base_pinned = fill_merge ? update_pinned : head_state_pinned;
 
   always_comb begin
     fill_row_valid = fill_base_valid;
     fill_row_pinned = fill_base_pinned;
     fill_row_valid[fill_way] = 1'b1;
     fill_row_pinned[fill_way] = 1'b0;
-    fill_row_plru = plru_touch(state_plru, fill_way);
+    fill_row_plru = plru_touch(head_state_plru, fill_way);
+  end
+
+  // victim stage for the head of the next cycle
+  logic advance;
+  logic next_fill;
+  logic [TLB_WAYS-1:0] victim_valid_next;
+  logic [TLB_WAYS-1:0] victim_pinned_next;
+  logic [PLRU_W-1:0] victim_plru_next;
+
+  // The head stays unless it is written or the queue is empty. A fill always moves the head, so
+  // only the set read for the next head can meet the fill of this cycle.
+  assign advance   = fill_i || !head_valid_i;
+  assign next_fill = fill_i && (fill_set_i == next_set_i);
+
+  always_comb begin
+    if (!advance) begin
+      victim_valid_next  = head_state_valid;
+      victim_pinned_next = head_state_pinned;
+      victim_plru_next   = head_state_plru;
+    end else if (next_fill) begin
+      victim_valid_next  = fill_row_valid;
+      victim_pinned_next = fill_row_pinned;
+      victim_plru_next   = fill_row_plru;
+    end else begin
+      victim_valid_next  = next_state_valid;
+      victim_pinned_next = next_state_pinned;
+      victim_plru_next   = next_state_plru;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_all_i) begin
+      victim_valid_q  <= '0;
+      victim_pinned_q <= '0;
+      victim_plru_q   <= '0;
+    end else begin
+      victim_valid_q  <= victim_valid_next;
+      victim_pinned_q <= victim_pinned_next;
+      victim_plru_q   <= victim_plru_next;
+    end
+  end
+
+  // The compare-stage update is held for a cycle and taken by the head in the next one, so that the
+  // late hit of the compare stage only loads flops here. A fill of the same set in this cycle has
+  // merged the update into its row, which then wins.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_all_i) begin
+      held_update_q <= 1'b0;
+    end else begin
+      held_update_q <= update && !(fill_i && (read_set_q == fill_set_i));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    held_set_q <= read_set_q;
+    held_valid_q <= update_valid;
+    held_pinned_q <= update_pinned;
+    held_plru_q <= update_plru;
   end
 
   // rows: a fill and a compare-stage update, each of one set
