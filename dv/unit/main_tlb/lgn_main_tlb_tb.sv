@@ -170,6 +170,29 @@ module lgn_main_tlb_tb #(
   // cycles a waiting scan step has gone without the array
   int scan_wait = 0;
 
+  // valid, pinned and PLRU bits of every set as the array's rules give them, moved by the writes
+  // at the array's ports and checked at every fill
+  logic [TLB_WAYS-1:0] row_valid[SETS];
+  logic [TLB_WAYS-1:0] row_pinned[SETS];
+  logic [TLB_WAYS-2:0] row_plru[SETS];
+  bit row_read_seen = 0;
+  int row_read_set = 0;
+  int row_written[$];
+  int row_fills = 0;
+
+  // writes of the cycle before, and the fills that followed them into the same set
+  bit last_touch = 0;
+  bit last_pin = 0;
+  bit last_clear = 0;
+  bit last_fill = 0;
+  int last_update_set = -1;
+  int last_fill_set = -1;
+  int cover_behind_touch = 0;
+  int cover_behind_pin = 0;
+  int cover_behind_clear = 0;
+  int cover_behind_fill = 0;
+  int cover_clear_all_queued = 0;
+
   task automatic fail(input string msg);
     errors++;
     if (errors < 40) $display("FAIL t=%0d %s", now, msg);
@@ -266,6 +289,147 @@ module lgn_main_tlb_tb #(
     if (vpn[5:0] == 6'd63) e.dirty = 1'b0;
     return 1;
   endfunction
+
+  // tree PLRU: bit 2 picks the upper half, bit 0 way 3 over way 2, bit 1 way 1 over way 0
+  function automatic int model_plru_way(input logic [TLB_WAYS-2:0] plru);
+    if (plru[2]) return plru[0] ? 3 : 2;
+    return plru[1] ? 1 : 0;
+  endfunction
+
+  function automatic logic [TLB_WAYS-2:0] model_plru_used(input logic [TLB_WAYS-2:0] plru,
+                                                          input int way);
+    logic [TLB_WAYS-2:0] next;
+    next = plru;
+    if (way >= 2) begin
+      next[2] = 1'b0;
+      next[0] = (way == 2);
+    end else begin
+      next[2] = 1'b1;
+      next[1] = (way == 0);
+    end
+    return next;
+  endfunction
+
+  function automatic int model_victim(input logic [TLB_WAYS-1:0] valid,
+                                      input logic [TLB_WAYS-1:0] pinned,
+                                      input logic [TLB_WAYS-2:0] plru);
+    int way;
+    for (int w = 0; w < TLB_WAYS; w++) if (!valid[w]) return w;
+    way = model_plru_way(plru);
+    if (!pinned[way]) return way;
+    for (int w = 0; w < TLB_WAYS; w++) if (!pinned[w]) return w;
+    return -1;
+  endfunction
+
+  task automatic clear_rows();
+    for (int set = 0; set < SETS; set++) begin
+      row_valid[set]  = '0;
+      row_pinned[set] = '0;
+      row_plru[set]   = '0;
+    end
+    row_written.delete();
+  endtask
+
+  // One clocked cycle of the array. The updates and the fill are taken at the array's ports, and
+  // the victim and the rows they write come from the rules above, never from the design.
+  task automatic model_rows();
+    bit update;
+    int set;
+    int fill_set;
+    int way;
+    logic [TLB_WAYS-1:0] ways;
+    logic [TLB_WAYS-1:0] update_valid;
+    logic [TLB_WAYS-1:0] update_pinned;
+    logic [TLB_WAYS-2:0] update_plru;
+    logic [TLB_WAYS-1:0] fill_valid_row;
+    logic [TLB_WAYS-1:0] fill_pinned_row;
+    logic [TLB_WAYS-2:0] fill_plru_row;
+
+    foreach (row_written[i]) begin
+      set = row_written[i];
+      if (u_dut.u_sets.valid_q[set] !== row_valid[set] ||
+          u_dut.u_sets.pinned_q[set] !== row_pinned[set] ||
+          u_dut.u_sets.plru_q[set] !== row_plru[set]) begin
+        fail($sformatf("set %0d row valid %b pinned %b PLRU %b, expected %b %b %b", set,
+                       u_dut.u_sets.valid_q[set], u_dut.u_sets.pinned_q[set],
+                       u_dut.u_sets.plru_q[set], row_valid[set], row_pinned[set],
+                       row_plru[set]));
+      end
+    end
+    row_written.delete();
+
+    if (u_dut.u_sets.clear_all_i) begin
+      if (!u_dut.fill_empty) cover_clear_all_queued++;
+      if (u_dut.u_sets.fill_i) fail("fill written in the cycle of a full clear");
+      clear_rows();
+      row_read_seen = 1'b0;
+      last_touch = 0;
+      last_pin = 0;
+      last_clear = 0;
+      last_fill = 0;
+      return;
+    end
+
+    // compare-stage update of the set read in the cycle before
+    update = u_dut.u_sets.touch_i || u_dut.u_sets.pin_i || u_dut.u_sets.clear_i;
+    set = row_read_set;
+    if (update) begin
+      if (!row_read_seen) fail("set update without a read in the cycle before");
+      ways = u_dut.u_sets.clear_i ? u_dut.u_sets.clear_ways_i : '0;
+      update_valid = row_valid[set] & ~ways;
+      update_pinned = row_pinned[set] & ~ways;
+      if (u_dut.u_sets.pin_i) update_pinned[u_dut.u_sets.pin_way_i] = 1'b1;
+      update_plru = u_dut.u_sets.touch_i ?
+          model_plru_used(row_plru[set], int'(u_dut.u_sets.touch_way_i)) : row_plru[set];
+    end
+
+    // the fill takes its victim from the row before this cycle's writes, and wins its own way and
+    // the PLRU bits over an update of the same set
+    if (u_dut.u_sets.fill_i) begin
+      fill_set = set_of(u_dut.fill_head.entry);
+      way = model_victim(row_valid[fill_set], row_pinned[fill_set], row_plru[fill_set]);
+      row_fills++;
+      if (int'(u_dut.u_sets.fill_way) != way) begin
+        fail($sformatf("fill of set %0d took way %0d, expected %0d (valid %b pinned %b PLRU %b)",
+                       fill_set, u_dut.u_sets.fill_way, way, row_valid[fill_set],
+                       row_pinned[fill_set], row_plru[fill_set]));
+      end
+      if (last_touch && last_update_set == fill_set) cover_behind_touch++;
+      if (last_pin && last_update_set == fill_set) cover_behind_pin++;
+      if (last_clear && last_update_set == fill_set) cover_behind_clear++;
+      if (last_fill && last_fill_set == fill_set) cover_behind_fill++;
+      fill_valid_row = (update && set == fill_set) ? update_valid : row_valid[fill_set];
+      fill_pinned_row = (update && set == fill_set) ? update_pinned : row_pinned[fill_set];
+      fill_plru_row = row_plru[fill_set];
+      if (way >= 0) begin
+        fill_valid_row[way] = 1'b1;
+        fill_pinned_row[way] = 1'b0;
+        fill_plru_row = model_plru_used(row_plru[fill_set], way);
+      end
+    end
+
+    if (update) begin
+      row_valid[set]  = update_valid;
+      row_pinned[set] = update_pinned;
+      row_plru[set]   = update_plru;
+      row_written.push_back(set);
+    end
+    if (u_dut.u_sets.fill_i) begin
+      row_valid[fill_set]  = fill_valid_row;
+      row_pinned[fill_set] = fill_pinned_row;
+      row_plru[fill_set]   = fill_plru_row;
+      row_written.push_back(fill_set);
+    end
+
+    last_touch = update && u_dut.u_sets.touch_i;
+    last_pin = update && u_dut.u_sets.pin_i;
+    last_clear = update && u_dut.u_sets.clear_i && (u_dut.u_sets.clear_ways_i != '0);
+    last_update_set = set;
+    last_fill = u_dut.u_sets.fill_i;
+    last_fill_set = fill_set;
+    row_read_seen = u_dut.array_read;
+    row_read_set = int'(u_dut.array_read_set);
+  endtask
 
   // operations
   function automatic pipe_op_t make_lookup(input int c, input logic [VPN_W-1:0] vpn,
@@ -402,6 +566,16 @@ module lgn_main_tlb_tb #(
       begin
         fail("output valid while the unit clock is stopped");
       end
+    end
+    if (!rst_n) begin
+      clear_rows();
+      row_read_seen = 1'b0;
+      last_touch = 0;
+      last_pin = 0;
+      last_clear = 0;
+      last_fill = 0;
+    end else if (clk_enable) begin
+      model_rows();
     end
     if (!rst_n) begin
       port_expect = '0;
@@ -1567,6 +1741,115 @@ module lgn_main_tlb_tb #(
   // serves a PIN waiting for its walk is never dropped, so the PIN sent again hits and pins.
   // The PIN's fill is sent one scan period after a drop, so that in every round it meets the
   // queue full with no fill written; the drop is read from the design only to time the stimulus.
+  // writes that land between the victim stage and the fill's write: updates of the fill's set by
+  // the compare stage, a fill of the same set just before, and invalidations. Each round fills
+  // set FWD_SET, queues fills behind a stream of hits to another set, and ends the stream with the
+  // write under test, so that the fills follow it in the first free cycles. The victim and row of
+  // every fill are checked by model_rows.
+  localparam int FWD_SET = 21;
+  localparam int FWD_HIT_SET = 40;
+  localparam int FWD_OTHER_SET = 50;
+
+  function automatic logic [VPN_W-1:0] fwd_vpn(input int set, input int k);
+    return vpn_at(0, k * 512 + set);
+  endfunction
+
+  task automatic queue_fill(input int set, input int k, input int delay, input longint walked);
+    tlb_entry_t e;
+    void'(page_table(0, TAG_VPN_W'(fwd_vpn(set, k)), e));
+    fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + delay, walked: walked});
+  endtask
+
+  task automatic hit_stream(input int count);
+    for (int r = 0; r < count; r++) lookup(0, fwd_vpn(FWD_HIT_SET, 1), EXPECT_HIT);
+  endtask
+
+  task automatic fwd_round_start();
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    for (int k = 1; k <= 4; k++) begin
+      lookup(0, fwd_vpn(FWD_SET, k), EXPECT_ANY);
+      wait_idle();
+    end
+    lookup(0, fwd_vpn(FWD_HIT_SET, 1), EXPECT_ANY);
+    wait_idle();
+  endtask
+
+  task automatic test_fill_forwarding();
+    int start_fills;
+    start_fills = row_fills;
+    for (int round = 0; round < 24; round++) begin
+      int tail;
+      tail = round / 6;
+      fwd_round_start();
+      case (round % 6)
+        // a touch of the set just before the victim stage of a fill behind another fill, then a
+        // second fill of the set
+        0: begin
+          queue_fill(FWD_OTHER_SET, 5 + tail, 2, now);
+          queue_fill(FWD_SET, 5 + tail, 3, now);
+          queue_fill(FWD_SET, 9 + tail, 4, now);
+          hit_stream(12);
+          lookup(0, fwd_vpn(FWD_SET, 1 + tail), EXPECT_HIT);
+        end
+        // a touch while the fill waits at the head, then a hit elsewhere in the last cycle
+        1: begin
+          queue_fill(FWD_SET, 5 + tail, 2, now);
+          queue_fill(FWD_SET, 9 + tail, 3, now);
+          hit_stream(12);
+          lookup(0, fwd_vpn(FWD_SET, 1 + tail), EXPECT_HIT);
+          hit_stream(1 + tail % 2);
+        end
+        // a PIN of the set while the fill ahead of its own is written
+        2: begin
+          queue_fill(FWD_OTHER_SET, 5 + tail, 2, now);
+          queue_fill(FWD_SET, 5 + tail, 3, now);
+          hit_stream(12);
+          lookup(0, fwd_vpn(FWD_SET, 1 + tail), EXPECT_ANY, -1, acc(), 1);
+        end
+        // a PIN of the set while its fill waits at the head
+        3: begin
+          queue_fill(FWD_SET, 5 + tail, 2, now);
+          hit_stream(12);
+          lookup(0, fwd_vpn(FWD_SET, 1 + tail), EXPECT_ANY, -1, acc(), 1);
+          hit_stream(1 + tail % 2);
+        end
+        // a scan clear of the set by an invalidation whose probe steps meet the fills; the walks
+        // of the fills start after the invalidation, and their arrival is swept below
+        4: begin
+          hit_stream(4);
+          inval(inval_of(INV_VA, 0, fwd_vpn(FWD_SET, 2), 0));
+          queue_fill(FWD_SET, 5 + tail, 4 + tail, now + 1000);
+          queue_fill(FWD_SET, 9 + tail, 5 + tail, now + 1000);
+        end
+        // an invalidate-all passes while fills of the set wait, and drops them
+        5: begin
+          queue_fill(FWD_SET, 5 + tail, 2, now);
+          queue_fill(FWD_SET, 9 + tail, 3, now + 20);
+          hit_stream(8);
+          inval(inval_of(INV_ALL, 0));
+          for (int r = 0; r < 4; r++) lookup(0, fwd_vpn(FWD_HIT_SET, 1), EXPECT_ANY);
+        end
+      endcase
+      wait_idle();
+      // the set's next fill after the round
+      lookup(0, fwd_vpn(FWD_SET, 13 + round), EXPECT_ANY);
+      wait_idle();
+    end
+    for (int delay = 2; delay < 14; delay++) begin
+      fwd_round_start();
+      inval(inval_of(INV_VA, 0, fwd_vpn(FWD_SET, 2), 0));
+      queue_fill(FWD_SET, 5, delay, now + 1000);
+      queue_fill(FWD_SET, 9, delay + 1, now + 1000);
+      wait_idle();
+    end
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    if (row_fills - start_fills < 24 * 5) begin
+      fail($sformatf("forwarding rounds wrote only %0d fills", row_fills - start_fills));
+    end
+  endtask
+
   task automatic test_fill_burst();
     localparam int BURST = 48;
     localparam int ROUNDS = 8;
@@ -1756,6 +2039,9 @@ module lgn_main_tlb_tb #(
     do_reset();
     test_fill_burst();
     check_counts("fill bursts");
+    do_reset();
+    test_fill_forwarding();
+    check_counts("writes between the victim stage and the fill");
 
     // random traffic with backpressure, then a reset in the middle of it
     do_reset();
@@ -1804,6 +2090,14 @@ module lgn_main_tlb_tb #(
              cover_scan_due_full, cover_read_beside_probe);
     $display("covered: %0d cycles with both update lanes for two contexts, %0d for one",
              cover_lanes_apart, cover_lanes_same);
+    $display("covered: fills behind a touch %0d, a PIN %0d, a scan clear %0d, a fill %0d",
+             cover_behind_touch, cover_behind_pin, cover_behind_clear, cover_behind_fill);
+    $display("covered: %0d full clears with fills queued, %0d fills checked against the row model",
+             cover_clear_all_queued, row_fills);
+    if (cover_behind_touch == 0 || cover_behind_pin == 0 || cover_behind_clear == 0 ||
+        cover_behind_fill == 0 || cover_clear_all_queued == 0) begin
+      fail("stimulus missed a write between the victim stage and the fill");
+    end
     if (cover_fill_forced == 0 || cover_scan_forced == 0 || cover_probe_second == 0 ||
         cover_rsp_full == 0 || cover_fill_hold == 0 || cover_pin_clash == 0 ||
         cover_hit_under_fill == 0 || cover_duplicate == 0) begin
