@@ -454,6 +454,38 @@ module lgn_main_tlb_formal
       !u_dut.u_superpage.grant_valid ||
       (u_dut.u_superpage.pinned_q & u_dut.u_superpage.grant) == '0);
 
+  // victim stage: the bits that the write stage uses are the row of the head's set, and the fill
+  // queue's copy of its sets follows the queue
+  logic victim_ok;
+  logic set_copy_ok;
+  logic [FILL_PTR_W-1:0] behind_ptr;
+
+  assign behind_ptr = FILL_PTR_W'(u_dut.u_fill_queue.u_fifo.read_ptr + 1'b1);
+
+  always_comb begin
+    victim_ok = u_dut.fill_empty ||
+        (u_dut.u_sets.head_state_valid == u_dut.u_sets.valid_q[u_dut.fill_set] &&
+         u_dut.u_sets.head_state_pinned == u_dut.u_sets.pinned_q[u_dut.fill_set] &&
+         u_dut.u_sets.head_state_plru == u_dut.u_sets.plru_q[u_dut.fill_set]);
+    set_copy_ok = u_dut.u_fill_queue.set_write_ptr_q == u_dut.u_fill_queue.u_fifo.write_ptr &&
+        u_dut.u_fill_queue.behind_ptr_q == behind_ptr &&
+        (u_dut.u_fill_queue.u_fifo.count < 2 ||
+         u_dut.u_fill_queue.behind_set_q == u_dut.u_fill_queue.u_fifo.mem[behind_ptr].set);
+    for (int i = 0; i < FILL_SLOTS; i++) begin
+      if (FILL_PTR_W'(FILL_PTR_W'(i) - u_dut.u_fill_queue.u_fifo.read_ptr) <
+          u_dut.u_fill_queue.u_fifo.count &&
+          u_dut.u_fill_queue.set_ring_q[i] != u_dut.u_fill_queue.u_fifo.mem[i].set) begin
+        set_copy_ok = 1'b0;
+      end
+    end
+  end
+
+  a_victim_state :
+  assert property (@(posedge clk_i) !initialized || victim_ok);
+
+  a_victim_set_copy :
+  assert property (@(posedge clk_i) !initialized || set_copy_ok);
+
   // update port: each lane carries the event of the cycle before and nothing else, so no update
   // waits longer than one cycle
   pred_update_t update_expect;
