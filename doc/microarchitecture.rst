@@ -284,8 +284,9 @@ registered before it is written. The compare-stage hit comes late in
 its cycle and already drives the row writes of every set, so in the
 victim stage it only loads the held update. The grant only chooses, at
 the end of the cycle, between the bits of the current head and those
-of the set that was read, and the set read for the victim stage comes
-from registers, so it never waits for the grant.
+of the set that was read. The set read for the victim stage is the
+registered set behind the head or the set of the arriving fill, and
+neither waits for the grant.
 
 The walker has no ready signal, so a fill that arrives while the queue
 holds eight and none is written in that cycle is dropped. A forced fill
