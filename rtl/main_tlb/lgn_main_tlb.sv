@@ -155,10 +155,18 @@ module lgn_main_tlb
   // an invalidation waits until the request ahead of it has left the compare stage and its
   // response has left the buffer, so no answer of an earlier request is still held when it passes
   assign s4_request = s4_valid_q && (s4_op_q.kind == POP_REQ);
-  assign op_in.ready = rst_ni && (rsp_count == '0) && !probe_valid_q[0] && !fill_due &&
-      !scan_forced && !(in_inval && (inval_busy || s4_request));
+  logic op_open;
+  logic op_select;
+
+  assign op_open = (rsp_count == '0) && !probe_valid_q[0] && !fill_due && !scan_forced &&
+      !(in_inval && (inval_busy || s4_request));
+  assign op_in.ready = rst_ni && op_open;
   assign op_fire = op_in.valid && op_in.ready;
   assign op_read = op_fire && in_probe;
+
+  // The read set is selected without the reset term of the ready, because the reset input arrives
+  // late and the set goes on through the 512-way state select. In reset the set read is unused.
+  assign op_select = op_in.valid && op_open && in_probe;
 
   assign scan_go = step_request && !fill_forced && !probe_go && !op_read;
   // a fill in a free slot waits while a PIN compares in its set, so the PIN never loses its way
@@ -172,7 +180,7 @@ module lgn_main_tlb
   always_comb begin
     if (probe_go) begin
       array_read_set = probe_set;
-    end else if (op_read) begin
+    end else if (op_select) begin
       array_read_set = in_set;
     end else begin
       array_read_set = step_set;
