@@ -114,6 +114,7 @@ module lgn_main_tlb
   logic [FILL_COUNT_W-1:0] fill_count;
   fill_slot_t fill_head;
   set_idx_t fill_set;
+  set_idx_t fill_next_set;
 
   logic inval_now;
   logic inval_busy;
@@ -154,10 +155,18 @@ module lgn_main_tlb
   // an invalidation waits until the request ahead of it has left the compare stage and its
   // response has left the buffer, so no answer of an earlier request is still held when it passes
   assign s4_request = s4_valid_q && (s4_op_q.kind == POP_REQ);
-  assign op_in.ready = rst_ni && (rsp_count == '0) && !probe_valid_q[0] && !fill_due &&
-      !scan_forced && !(in_inval && (inval_busy || s4_request));
+  logic op_open;
+  logic op_select;
+
+  assign op_open = (rsp_count == '0) && !probe_valid_q[0] && !fill_due && !scan_forced &&
+      !(in_inval && (inval_busy || s4_request));
+  assign op_in.ready = rst_ni && op_open;
   assign op_fire = op_in.valid && op_in.ready;
   assign op_read = op_fire && in_probe;
+
+  // The read set is selected without the reset term of the ready, because the reset input arrives
+  // late and the set goes on through the 512-way state select. In reset the set read is unused.
+  assign op_select = op_in.valid && op_open && in_probe;
 
   assign scan_go = step_request && !fill_forced && !probe_go && !op_read;
   // a fill in a free slot waits while a PIN compares in its set, so the PIN never loses its way
@@ -171,7 +180,7 @@ module lgn_main_tlb
   always_comb begin
     if (probe_go) begin
       array_read_set = probe_set;
-    end else if (op_read) begin
+    end else if (op_select) begin
       array_read_set = in_set;
     end else begin
       array_read_set = step_set;
@@ -206,6 +215,8 @@ module lgn_main_tlb
       .fill_i       (fill_go),
       .fill_set_i   (fill_set),
       .fill_entry_i (fill_head.entry),
+      .head_valid_i (!fill_empty),
+      .next_set_i   (fill_next_set),
       .touch_i      (set_touch),
       .touch_way_i  (set_way),
       .pin_i        (set_pin),
@@ -555,7 +566,8 @@ module lgn_main_tlb
 
   lgn_main_tlb_fill_queue #(
       .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH),
-      .T              (fill_slot_t)
+      .T              (fill_slot_t),
+      .SET_W          (TLB_SET_W)
   ) u_fill_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -570,10 +582,12 @@ module lgn_main_tlb
       .perm_i      (fill_data.entry.perm),
       .dirty_i     (fill_data.entry.dirty),
       .slot_i      (fill_slot),
+      .slot_set_i  (fill_slot.set),
       .pop_i       (fill_go),
       .head_o      (fill_head),
       .empty_o     (fill_empty),
-      .count_o     (fill_count)
+      .count_o     (fill_count),
+      .next_set_o  (fill_next_set)
   );
 
   // split nested entries since the last full clear
