@@ -95,6 +95,12 @@ class FillSetTest(TopTest):
     async def run(self, plan, legal=None):
         await self.finish([self.start(va, port, write) for va, port, write in plan], legal)
 
+    async def stream(self, pages, port, step, running):
+        # a stride through more pages than a micro-TLB holds, so that every read walks
+        while running[0]:
+            await self.run([(pages[step % len(pages)], port, False)])
+            step += 7
+
     async def flush_micro_tlbs(self):
         # INVAL_CTX leaves the main TLB alone, so the next access of every page is a main-TLB lookup
         await self.invalidate_and_sync(Command(Opcode.INVAL_CTX, did=DID))
@@ -260,32 +266,56 @@ class PinsInHotSet(FillSetTest):
         await self.pin(pinned_pages[5], PinStatus.LIMIT)
 
 
-@pyuvm.test()
-class PinRacesFills(FillSetTest):
-    """PINs that land at random points of a stream of fills to their set, beside a pinned way that stays."""
-
-    iterations = 8
+class PinRaces(FillSetTest):
+    iterations = 6
 
     async def body(self):
         await self.prepare()
         rng = self.env.rng
         kept = hot_page(0)
         movers = [hot_page(1), hot_page(2)]
-        fillers = [hot_page(8 + index) for index in range(16)]
+        fillers = [hot_page(8 + index) for index in range(48)]
         for va in [kept] + movers + fillers:
             self.map(va)
         self.pinned_since[kept] = await self.pin(kept, PinStatus.OK)
 
         for iteration in range(self.iterations):
             mover = movers[iteration % 2]
-            await self.hammer(fillers, [kept], racing_pin=(mover, PinStatus.OK))
-            await self.hammer(fillers, [kept, mover])
+            await self.flush_micro_tlbs()
+            running = [True]
+            streams = [
+                cocotb.start_soon(self.stream(fillers, port, 13 * port + 5 * lane, running)) for port in range(PORTS) for lane in range(4)
+            ]
+            await ClockCycles(self.dut.clk_i, rng.randrange(0, 3 * self.memory_latency))
+            since = self.walker_cycle
+            self.pinned_since[mover] = await self.pin(mover, PinStatus.OK)
+            walks = len(self.leaf_cycles(set(fillers), since))
+            await ClockCycles(self.dut.clk_i, rng.randrange(0, 3 * self.memory_latency))
+            running[0] = False
+            for stream in streams:
+                await stream
+            self.logger.info("PIN of %#x retired with %d walks of the set in its lifetime", mover, walks)
+            self.check(walks > 0, f"no fill of the set reached the walker while the PIN of {mover:#x} was open")
+
+            await self.hammer(fillers[:16], [kept, mover])
             await self.flush_micro_tlbs()
             for va in (kept, mover):
                 await self.table_reads(va, rng.randrange(PORTS))
             await self.invalidate_and_sync(Command(Opcode.INVAL_VA, vmid=VMID, asid=ASID, asid_valid=True, address=mover))
             del self.pinned_since[mover]
         self.check_no_walks()
+
+
+@pyuvm.test()
+class PinRacesFills(PinRaces):
+    """PINs that land at random points of a stream of fills to their set, beside a pinned way that stays."""
+
+
+@pyuvm.test()
+class PinRacesFillsFastMemory(PinRaces):
+    """The same PIN races with a 4-cycle memory, so that fills of the set arrive every few cycles."""
+
+    memory_latency = 4
 
 
 class InvalidationRaces(FillSetTest):
@@ -356,12 +386,6 @@ class InvalidationRaces(FillSetTest):
             for stream in streams:
                 await stream
             older = (older + fresh)[-16:]
-
-    async def stream(self, pages, port, step, running):
-        # fills of other pages of the set keep arriving while the invalidation clears it
-        while running[0]:
-            await self.run([(pages[step % len(pages)], port, False)])
-            step += 7
 
 
 @pyuvm.test()
