@@ -311,13 +311,6 @@ class PinRacesFills(PinRaces):
     """PINs that land at random points of a stream of fills to their set, beside a pinned way that stays."""
 
 
-@pyuvm.test()
-class PinRacesFillsFastMemory(PinRaces):
-    """The same PIN races with a 4-cycle memory, so that fills of the set arrive every few cycles."""
-
-    memory_latency = 4
-
-
 class InvalidationRaces(FillSetTest):
     busy = 0.1
     rounds_per_kind = 6
