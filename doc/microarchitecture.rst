@@ -331,12 +331,20 @@ the same set reach them as follows:
   cycle. In the next cycle the held row replaces the victim bits when
   its set is the set of the head. A fill of the same set in the cycle of
   the update has already merged the update into its own row, so that
-  update is not held.
+  update is not held. A head that is not granted registers these
+  replaced bits again as its victim bits, so a held update is never lost
+  while the head waits.
 
 A pin or a scan clear of the set between the two stages thus changes
-the victim and the row that the write stage writes. An invalidate-all
-also drops every queued fill as it passes, so no fill whose bits were
-registered before it is written. The compare-stage hit comes late in
+the victim and the row that the write stage writes. A fill in a free
+slot is not granted while a PIN compares in its set, so the PIN never
+loses its way. A forced fill into that set may take the way, and the
+PIN then counts as a miss, walks and is retried. An invalidate-all
+also drops every queued fill as it passes, and no fill is granted in
+the cycle of any invalidation, so no fill whose bits were registered
+before it is written. The clear of a quiesce in invalidate mode is an
+invalidate-all sent by the command queue, so it drops the queued fills
+in the same way. The compare-stage hit comes late in
 its cycle and already drives the row writes of every set, so in the
 victim stage it only loads the held update. The grant only chooses, at
 the end of the cycle, between the bits of the current head and those
@@ -499,6 +507,11 @@ shipped queue of 65 entries of 218 bits takes four such macros.
 A guest-page fault keeps its whole guest page in the walk slot (52
 bits), so the record holds the address beyond the range of the stage-2
 format as well.
+
+The PTE stage names its slot by a one-hot select registered from the
+read response's tag, and reads the slot's state, key and stale flag in
+the cycle it uses them, so an invalidation in the cycle of the response
+still stops the walk's fills.
 
 Only the control state of a walk slot is reset: its state, its stale and
 fault flags, the stage-2 purpose, the update kind, the pending-update and
