@@ -7,9 +7,15 @@ DR1 to DR12 come from that review. DR13 to DR17 come from a second
 review of the fixed plan. DR18 to DR20 were found in the built design.
 The fix of DR18 changed the plan's priority at the context stage, that
 of DR19 the order of accessed and dirty updates in a walk, and that of
-DR20 the main TLB's update port. Every finding
-below was confirmed and fixed in the plan, and each row names the test
-or run that covers it.
+DR20 the main TLB's update port. DR21 to DR30 come from a review of the
+pipeline stages that were added so that the whole design meets its
+clock: the main TLB's victim stage, the TBU's issue stage and its queued
+lookup-port requests, the context cache's registered replay grant, the
+TBU's registered epoch completions and the walker's slot payload
+without reset. That review had the requirements, the plan and the
+changed microarchitecture, and no RTL. Every finding
+below was confirmed and fixed in the plan, or stated where no fix was
+made, and each row names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -249,6 +255,111 @@ or run that covers it.
        ``ctx_cache_unit`` (``test_predictor``), ``main_tlb_ind`` phase
        ``fill runs``, ``make formal`` ``main_tlb`` update
        (``a_update_sticky``, ``a_update_predictor``, ``a_update_valid``)
+   * - DR21
+     - A read of one ID is chosen from the TBU's transaction table in
+       cycle c and waits in the issue stage in c+1, when a micro-TLB hit
+       of another ID arrives at its handshake. The hit cannot load the
+       address register in c+1, joins the table and issues through the
+       stage, 4 cycles after its handshake instead of 1.
+     - missed target under traffic
+     - None in the design. Registering the issue choice is what keeps
+       the table's issue select off the handshake path. The
+       specification states the 4 cycles and the condition for exactly
+       1, and the known issues list the case.
+     - ``top_latency`` HitAfterTableChoice (exactly 4), AddedLatency
+       (exactly 1)
+   * - DR22
+     - A main-TLB answer arrives in the cycle its channel chooses another
+       ready entry. The owner waits for that entry and the stage, 2
+       cycles more than alone, where release 1.0 cost 1. The plan said
+       only "one cycle or more".
+     - missed target (budget not stated)
+     - The specification gives the 2 cycles. The hit stays within 10
+       cycles.
+     - ``top_latency`` AnswerAfterTableChoice (8 cycles), ``top_ports``
+   * - DR23
+     - A prefetch takes a miss-buffer entry and is queued, and a demand
+       miss of AR or AW follows in the cycle it is sent. The request
+       register takes the queued entry first, so the demand reaches the
+       arbiter one cycle later.
+     - missed target (budget not stated)
+     - The specification states the cycle. The hit stays within 10
+       cycles.
+     - ``top_latency`` MissAfterPrefetch (7 cycles at the worst
+       placement)
+   * - DR24
+     - The issue arbiter chooses an entry that holds a translation from
+       before an invalidation in the cycle a SYNC's flip marker arrives.
+       If the choice binds after the flip, the entry counts in the new
+       epoch and issues on a covered frame after the SYNC completed.
+     - data corruption if built that way
+     - A transaction is bound in the cycle the arbiter chooses it, so an
+       entry in the stage is already counted, and a binding never uses a
+       translation that arrived in an earlier epoch.
+     - ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``),
+       ``tbu_unit``
+   * - DR25
+     - A PIN hits the PLRU way of a full set in the compare stage in the
+       cycle a fill of that set is written. The fill takes the way and
+       wins its own way in the row merge, so the PIN would answer OK for
+       an entry that is gone.
+     - missed rule
+     - A fill in a free slot is not granted while a PIN compares in its
+       set. A forced fill may take the way, and the PIN then counts as a
+       miss and is retried. The microarchitecture now states both rules,
+       which release 1.0 already had.
+     - ``main_tlb_ind`` phase ``fill races`` (PIN of the victim way in
+       the write cycle), ``main_tlb_unit`` (``test_fill_forwarding``)
+   * - DR26
+     - A scan clear or a PIN of the head's set is held for the cycle
+       after the compare stage while the head is not granted. If the
+       head's victim bits kept their old value, the held update would be
+       lost, and the whole-row write of the fill would make a scanned
+       entry valid again after its SYNC.
+     - data corruption if built that way
+     - A head that is not granted registers the bits with the held row
+       applied again, so they always equal the row of its set.
+     - ``make formal`` ``main_tlb`` gone_state (``a_victim_state``,
+       ``a_victim_set_copy``), ``main_tlb_unit``
+       (``test_fill_forwarding``), ``main_tlb_ind`` phases ``fill
+       races`` and ``random fill races``
+   * - DR27
+     - A fill of a set is granted in the cycle an invalidate-all passes,
+       and its row write brings back covered entries. A quiesce in
+       invalidate mode leaves fills queued after its clear.
+     - data corruption if built that way
+     - No fill is granted in the cycle of any invalidation, every
+       invalidation drops the queued fills, and the quiesce clear is an
+       invalidate-all from the command queue.
+     - ``main_tlb_ind`` phase ``fill races`` (invalidate-all beside a
+       fill), ``top_quiesce`` QuiesceInvalidateMode
+   * - DR28
+     - The victim stage reads a set's state a cycle before the write
+       stage writes it, and the pipeline model still chose the victim in
+       the cycle of the write.
+     - gap
+     - The pipeline model has the victim and write stages, the held
+       update and the fill forward, with variants that leave each out.
+     - ``make model`` and ``make model-variants`` (``tlb_pipeline``)
+   * - DR29
+     - The plan did not say what the previous-epoch report shows in the
+       cycle after a flip. Formed from the epoch before the flip, it
+       would let a SYNC's step 4 pass with transactions still bound.
+     - gap
+     - The report is formed from the counts of the previous epoch after
+       the flip and rises two cycles after its last response. It is
+       never high while that epoch's count is not zero.
+     - ``make formal`` ``tbu_epoch`` counter (``a_prev_empty``),
+       prev_empty and events, ``a_flip_report`` of the TBU checker
+   * - DR30
+     - The walker's PTE stage names its slot by a registered select. If
+       it used a stale flag copied in the cycle of the choice, a walk
+       marked stale in that cycle would fill the TLBs.
+     - gap
+     - The stage reads the slot's state and stale flag in the cycle it
+       uses them, and an invalidation in that cycle also stops the fills.
+     - ``make formal`` ``ptw`` slots (``a_stale_slot``,
+       ``a_stale_answer``), ``ptw_unit``
    * - M1
      - A read faults in stall mode while the router is busy, so its stall
        response waits. Software sees the record and writes the RESUME
