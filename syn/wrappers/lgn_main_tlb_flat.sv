@@ -3,7 +3,7 @@ module lgn_main_tlb_flat
 #(
     // layout sizes, the largest that keep the unit under 40,000 cells
     parameter int unsigned TLB_SETS        = 256,
-    parameter int unsigned SP_ENTRIES      = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned SP_ENTRIES      = 8,
     parameter int unsigned TLB_FILLQ_DEPTH = lgn_pkg::TLB_FILLQ_DEPTH
 ) (
     input  logic                  clk_i,
