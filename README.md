@@ -7,7 +7,8 @@ Software drives it through an APB4 register port and two rings in memory, a
 command queue and a fault queue. Every unit except the register block and
 the power controller runs on its own gated clock.
 
-This is release 1.0. The block reports it in its VERSION register (major 1,
+This is release 1.0 with the timing rework that closes full-design timing
+at 2.6 ns. The block reports release 1.0 in its VERSION register (major 1,
 minor 0).
 
 ```
@@ -98,8 +99,10 @@ limits of the customer's requirements.
 
 | Figure | Measured | Limit | Make target (suite) |
 | --- | --- | --- | --- |
-| Added latency of a micro-TLB hit on AR and AW | 1 cycle | 1 cycle | `make test` (`top_latency`) |
+| Added latency of a micro-TLB hit on AR and AW, channel idle | 1 cycle | 1 cycle | `make test` (`top_latency` AddedLatency) |
+| Added latency of a micro-TLB hit on AR in the cycle after its channel chose a table entry | 4 cycles | 1 cycle | `make test` (`top_latency` HitAfterTableChoice) |
 | Added latency of a main-TLB hit, no other traffic | 6 cycles | 10 cycles | `make test` (`top_latency`) |
+| Added latency of a main-TLB hit whose answer meets a table choice of its channel, or whose request meets a queued prefetch | 8 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, MissAfterPrefetch) |
 | Added latency of a main-TLB hit, four ports missing together | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
@@ -109,8 +112,8 @@ limits of the customer's requirements.
 | RTL line and branch coverage | 99.6% of lines (3,421 of 3,434), 99.3% of branches (970 of 977); all 16 cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 51 tasks of 14 harnesses, all pass: 47 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, update port and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | three runs of the final RTL: 597,902 cells, area 96,553 um2, worst setup slack -64.5 ps on 52 or more endpoints in the main TLB and a TBU (default seed); -6.7 ps on 8 endpoints in a TBU (`SYNTH_SEED=1`); 120.3 ps with no failing endpoint (`SYNTH_SEED=2`) | no negative slack | `make synth` |
-| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 211.0 ps at WC and hold 17.1 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,009, 37,606 and 33,900 cells); every unit whose sources changed for release 1.0 was laid out again on its final RTL, and the power controller, request arbiter and walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3): 593,637 to 596,214 cells, area 96,442 to 96,570 um2, worst setup slack 140.7, 147.0, 150.4 and 122.5 ps, no failing endpoint | no negative slack | `make synth` |
+| Layout unit by unit | 11 of 11 units laid out with every net routed, no router DRC violation, worst setup slack 319.6 ps at WC and hold 13.1 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,060, 33,714 and 32,562 cells); every unit whose sources changed in the timing rework (TBU, main TLB, context cache, walker, register block) was laid out again on its final RTL, and the other units keep their release 1.0 figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 46 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
@@ -121,14 +124,20 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each. No test fails, and no
-data corruption or hang is known in release 1.0.
+and feature not yet built, a line and a reason each. One test fails and is
+listed below. No data corruption or hang is known.
+
+Failing test
+
+| Item | Reason |
+| --- | --- |
+| `top_pin_fill_race` (PinRacesFillsFastMemory): a PIN of a mapped page, posted while sixteen reads on four ports keep a 4-cycle memory filling the page's main-TLB set, walks its page five times and completes with PIN_STATUS FAULT, and the page is not pinned | found by the fill-set tests of the timing rework, and the same on release 1.0's RTL; each time the PIN's walk fills the page, other fills to the set evict the entry before the PIN's retry finds it, and the command queue reports FAULT after its last retry, which the specification does not allow for a translation that does not fault; the same PINs with a 40-cycle memory pass (`top_fill_set` PinRacesFills); a fix would pin the entry as its fill is written, which needs its own review |
 
 Missed target
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis misses 2.6 ns at the slow corner in two of three runs of the final RTL: by 64.5 ps with the default seed and by 6.7 ps with `SYNTH_SEED=1`, while `SYNTH_SEED=2` meets it with 120.3 ps (`make synth`) | the failing paths move between the main TLB's fill-set decode, the TBU order table's issue select and the context cache's replay select from run to run; runs of the same logic move by up to about 150 ps, and a text of the same logic just before the final one gave -0.4 ps, 76.5 ps and 55.7 ps, the best figure of the release; each failing path had its attempts in this release (`syn/README.rst`), so the miss is listed |
+| A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`top_latency` HitAfterTableChoice); with an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage; the specification states the case, and a hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
 
 Limits by design, stated by the specification or the microarchitecture
 
@@ -142,13 +151,15 @@ Limits by design, stated by the specification or the microarchitecture
 | Context errors are not cached | every new request to a device whose context is faulty walks the directory again |
 | At most four requests share one walk | a fifth request with the same key starts its own walk or waits in the walker queue |
 | A main-TLB fill that finds the fill queue full is dropped | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
+| A main-TLB answer that arrives in the cycle its channel chooses another ready entry waits 2 cycles more than alone, and a demand miss in the cycle a queued prefetch is sent reaches the arbiter one cycle later | the TBU's registered issue choice and its queued lookup-port requests, which the clock needs; the specification states both, and the hit stays within 10 cycles (`top_latency` AnswerAfterTableChoice 8, MissAfterPrefetch 7) |
+| A parked context request replays one cycle later after its directory walk ends, and a previous epoch reads empty in the second cycle after its last response | the context cache's replay grant and the TBU's per-epoch completions are registered for the clock; each costs one cycle of a context miss or of a SYNC's step 4 |
 
 Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth`, `make pnr` and `make gatesim` ran on this release's RTL (results above and in `syn/README.rst`), `make model-variants` ran for this release's design-review table, and `make model` was not run again because no protocol that it models changed |
-| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`) | at the shipped sizes they are past the 40,000 cells taken whole (about 110,000, 55,645 and 70,603 cells) |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth` ran at four seeds and `make gatesim` on the default-seed netlist of the final RTL, `make pnr` ran for every unit whose sources changed in the timing rework (results above and in `syn/README.rst`), and `make model` and `make model-variants` ran for the pipeline model's victim stage (`doc/protocol_model.rst`) |
+| `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
@@ -170,6 +181,11 @@ Limits of the proofs, the reference model and the tests
 | The reference model slows down as table edits accumulate | its search for legal answers loops over pairs of table epochs; `top_cmd_storm` writes its ring as plain memory to avoid it |
 | The Spike cross-check covers stage-1 walks only | hardware A/D updating is not enabled on the hart, and its 56-bit physical addresses and memory map leave out PPN bits 53:46 and aligned 512 GiB leaves; the model's own tests cover these |
 | The cover point of an invalidate-mode quiesce clearing a pinned entry cannot tell the quiesce flush from an INVAL_ALL | both reach the main TLB in the same form; the directed quiesce test is what produces it |
+| The TBU unit testbench no longer checks the exact cycle in which a held translation is bound when the downstream port stalls | with the issue stage a chosen entry can wait in the stage, so binding cannot be seen at the port; the proof's `a_bind_fresh`, also asserted in simulation, checks it exactly |
+| The independent main-TLB testbench cannot tell from the ports whether a scan clear landed in a fill's victim cycle, nor which of an address invalidation's two probes ran first | races of a lost scan clear show only when an entry comes back, disappears or changes the pin count; an aliasing two-probe race closes the second gap, and the proof's `a_victim_state` covers the first |
+| The top-level fill-set tests reach the victim and write stages' races by random timing and do not count them, and do not check which way a fill takes | the top level cannot see fills; the unit and independent main-TLB testbenches check every victim exactly and count each race |
+| The latency tests of a busy issue stage run on AR only | the arrangements place handshakes by hand on one channel; AW shares the stage's rules |
+| The context-cache proof's helper invariants of the registered replay grant are proved in the rules tasks only | the bound and wait tasks delete them and pass without them |
 
 Features not yet built
 
