@@ -108,7 +108,7 @@ limits of the customer's requirements.
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
-| Main-TLB SRAM reads per translation, streaming | 1/16.5 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
+| Main-TLB SRAM reads per translation, streaming | 1/16.4 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.6% of lines (3,421 of 3,434), 99.3% of branches (970 of 977); all 16 cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 51 tasks of 14 harnesses, all pass: 47 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, update port and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
@@ -124,20 +124,20 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each. One test fails and is
-listed below. No data corruption or hang is known.
-
-Failing test
-
-| Item | Reason |
-| --- | --- |
-| `top_pin_fill_race` (PinRacesFillsFastMemory): a PIN of a mapped page, posted while sixteen reads on four ports keep a 4-cycle memory filling the page's main-TLB set, walks its page five times and completes with PIN_STATUS FAULT, and the page is not pinned | found by the fill-set tests of the timing rework, and the same on release 1.0's RTL; each time the PIN's walk fills the page, other fills to the set evict the entry before the PIN's retry finds it, and the command queue reports FAULT after its last retry, which the specification does not allow for a translation that does not fault; the same PINs with a 40-cycle memory pass (`top_fill_set` PinRacesFills); a fix would pin the entry as its fill is written, which needs its own review |
+and feature not yet built, a line and a reason each. No test fails, and no
+data corruption or hang is known.
 
 Missed target
 
 | Item | Reason |
 | --- | --- |
 | A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`top_latency` HitAfterTableChoice); with an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage; the specification states the case, and a hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
+
+Known weakness, against the specification
+
+| Item | Reason |
+| --- | --- |
+| A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT, and the page is not pinned | `top_pin_fill_race` (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, and passes on the final RTL at seeds 1 and 2, whose TBU sends its requests at other cycles; the specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
 
 Limits by design, stated by the specification or the microarchitecture
 
