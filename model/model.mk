@@ -17,7 +17,13 @@ MODEL_VARIANTS := \
   sync_protocol.RECORD_BEFORE_RESPONSE \
   tlb_pipeline.FORCED_FILL_FIRST \
   tlb_pipeline.NO_PIN_ENTRY \
-  tlb_pipeline.HOLD_READ_DATA
+  tlb_pipeline.HOLD_READ_DATA \
+  tlb_pipeline.NO_HELD_UPDATE \
+  tlb_pipeline.HELD_ONE_CYCLE \
+  tlb_pipeline.NO_FILL_FORWARD \
+  tlb_pipeline.NO_FILL_MERGE \
+  tlb_pipeline.NO_FILL_HOLD \
+  tlb_pipeline.NO_PIN_CLASH
 
 MODEL_EXPECT.sync_protocol.FLIP_KEEPS_HELD := old frame used after its SYNC completed
 MODEL_EXPECT.sync_protocol.REPLAY_LOOKS_UP := liveness property "context misses complete" violated
@@ -28,6 +34,12 @@ MODEL_EXPECT.sync_protocol.RECORD_BEFORE_RESPONSE := RESUME for a transaction th
 MODEL_EXPECT.tlb_pipeline.FORCED_FILL_FIRST := scan got no sram cycle in four
 MODEL_EXPECT.tlb_pipeline.NO_PIN_ENTRY := fill that serves a waiting PIN dropped
 MODEL_EXPECT.tlb_pipeline.HOLD_READ_DATA := lookup behind an invalidation hit the entry it covers
+MODEL_EXPECT.tlb_pipeline.NO_HELD_UPDATE := victim bits differ from the row of the head set
+MODEL_EXPECT.tlb_pipeline.HELD_ONE_CYCLE := victim bits differ from the row of the head set
+MODEL_EXPECT.tlb_pipeline.NO_FILL_FORWARD := victim bits differ from the row of the head set
+MODEL_EXPECT.tlb_pipeline.NO_FILL_MERGE := entry of a finished invalidation valid again|PIN answered OK lost its entry
+MODEL_EXPECT.tlb_pipeline.NO_FILL_HOLD := PIN answered OK lost its entry
+MODEL_EXPECT.tlb_pipeline.NO_PIN_CLASH := PIN answered OK lost its entry
 
 # alternatives that the design may take either way, each of which must run clean
 MODEL_ALTERNATIVES := tlb_pipeline.CLEAR_BEATS_FILL tlb_pipeline.FORCE_ONLY_WHEN_FULL
