@@ -37,7 +37,7 @@ MODEL_EXPECT.tlb_pipeline.HOLD_READ_DATA := lookup behind an invalidation hit th
 MODEL_EXPECT.tlb_pipeline.NO_HELD_UPDATE := victim bits differ from the row of the head set
 MODEL_EXPECT.tlb_pipeline.HELD_ONE_CYCLE := victim bits differ from the row of the head set
 MODEL_EXPECT.tlb_pipeline.NO_FILL_FORWARD := victim bits differ from the row of the head set
-MODEL_EXPECT.tlb_pipeline.NO_FILL_MERGE := entry of a finished invalidation valid again|PIN answered OK lost its entry
+MODEL_EXPECT.tlb_pipeline.NO_FILL_MERGE := entry cleared by an invalidation valid again|PIN answered OK lost its entry
 MODEL_EXPECT.tlb_pipeline.NO_FILL_HOLD := PIN answered OK lost its entry
 MODEL_EXPECT.tlb_pipeline.NO_PIN_CLASH := PIN answered OK lost its entry
 
