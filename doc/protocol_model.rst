@@ -191,7 +191,8 @@ Pipeline model
 ``tlb_pipeline.m`` has one rule, the clock, and each firing is one
 cycle. Its parameters are the input of that cycle, which is nothing, a
 lookup of page A (4 KiB or 2 MiB predicted first), a lookup of page B,
-or an address invalidation of page A, the fill that the walker
+a PIN of page A (4 KiB first), an address invalidation of page A or an
+invalidate-all, the fill that the walker
 delivers in that cycle, and whether that fill is the first to serve a
 PIN that went to the walker. An old fill of page A can arrive only until
 the first invalidation has entered the context stage, because after that
@@ -200,8 +201,14 @@ as the specification allows. A PIN's fill is marked only when it finds
 the queue full, and two such fills are at least two cycles apart,
 because the second PIN goes to the walker after the first fill.
 
-The array has two sets of two ways with valid flops and one victim bit
-per set. Page A has an old and a new 4 KiB entry in set 0 and a new
+The array has two sets of two ways. Each set has a row of flops (a
+valid and a pinned bit per way and one victim bit, which stands in for
+the PLRU bits) and an SRAM tag per way. A fill takes the lowest invalid
+way, else the way of the victim bit when it is not pinned, else the
+lowest unpinned way. A hit or a fill points the victim bit at the other
+way. A scan clear or an invalidate-all leaves the cleared ways without a
+tag, so a valid way without a tag is an invalidated entry that came
+back. Page A has an old and a new 4 KiB entry in set 0 and a new
 2 MiB entry in set 1. Page B is never filled, so its lookups miss both
 probes and only load the SRAM. The pipeline has a context stage, a
 read stage that owns the SRAM access of a first probe, and a compare
@@ -211,10 +218,40 @@ compare stage holds an invalidation or a request waiting for its second
 probe. The fill queue holds three entries and one more for the fill of
 a waiting PIN. A fill that finds three entries and none leaving is
 dropped, unless it serves a waiting PIN. An invalidation takes effect
-in the cycle that it leaves the compare stage. From then
-on the filter treats every page-A hit as a miss until the scan has read
-both sets and cleared what matched, one cycle after each read. A second
-invalidation waits in the compare stage until the first has finished.
+in the cycle that it leaves the compare stage. No fill is written in
+that cycle, and the queue and the fill arriving in it are dropped. From
+then on the filter treats every page-A hit as a miss until the scan has
+read both sets and cleared what matched, one cycle after each read. A
+second invalidation waits in the compare stage until the first has
+finished. An invalidate-all clears every row in its cycle and starts no
+scan.
+
+Every update of a row has the RTL's timing. The compare stage writes
+the whole row of the set it read in the cycle before, on a hit (victim
+bit moved off the hit way) or a PIN (way pinned), and the scan writes
+the row of its set with the matching ways cleared. A PIN that hits is
+answered OK, unless the set already has one pinned way and the hit way
+is not it (the design's limit of two pinned ways in four), and a PIN
+that misses walks.
+
+A fill passes a victim stage and a write stage. In every cycle the
+victim stage registers the row of the set of the entry that will be the
+head of the queue in the next cycle: the present head while it is not
+granted, the entry behind it when the head is written and two or more
+are queued, and the arriving fill otherwise. A waiting head keeps the
+bits that its write stage would have used in that cycle. A row update
+of the cycle is held for one cycle and replaces the registered bits in
+the next one when it is of the head's set. A fill written in the cycle
+is forwarded into the registered bits when the next head is of its
+set. The write stage is the cycle in which the head is granted. It
+takes the victim way from the registered (or held) bits and writes the
+row from the same bits, or from the row update of the same set in that
+cycle when there is one, with its own way valid and unpinned and the
+victim bit moved off it. An update merged into a fill is not held.
+
+A fill in a free slot waits while a PIN compares in its set. A forced
+fill does not wait, and when it is of the PIN's set the PIN is treated
+as a miss and walks, because the fill may take the PIN's way.
 
 One SRAM access is granted each cycle, in this order.
 
@@ -236,14 +273,32 @@ One SRAM access is granted each cycle, in this order.
    * - 5
      - the scan, in a free cycle
    * - 6
-     - the oldest queued fill
+     - the oldest queued fill, unless a PIN compares in its set
 
-The model leaves out the superpage array, pinning other than the PIN's
-fill, tree PLRU beyond one victim bit, the size predictor and its sticky
-bits, operations that pass the stage unchanged (bypass and context
-errors), and the router. The scan length is two sets, not 512. The
+The model leaves out the superpage array, tree PLRU beyond one victim
+bit, the size predictor and its sticky bits, the count of pinned ways,
+operations that pass the stage unchanged (bypass and context errors),
+and the router. The scan length is two sets, not 512. The
 specification's rate of at most one dropped fill in four cycles is not
-checked.
+checked. The PIN's own fill is the marked fill of the clock rule, not a
+walk of the PIN operation.
+
+To stay within five minutes, PINs are sent only until the first
+invalidation enters, and an invalidate-all is sent only as the one
+invalidation of a run. No PIN therefore compares while a scan runs or
+after an invalidate-all, and no address invalidation comes before or
+after an invalidate-all.
+
+The model also leaves out two registers of the RTL whose effect it
+cannot observe. The compare stage and the scan take the row of their
+set from the flops in the cycle of the update, not from the copy
+registered in the read cycle with that cycle's update forwarded. The
+two are equal, because the SRAM port admits no fill in the read cycle.
+The reset of the victim bits and of the held update by an invalidate-all
+is not modelled. An invalidate-all passes in a cycle without a grant or
+a row update, and drops the queue and the arriving fill, so the next
+head's bits are read from the cleared rows and no held update survives
+it.
 
 .. list-table:: Properties of ``tlb_pipeline.m``
    :header-rows: 1
@@ -264,6 +319,14 @@ checked.
    * - While an operation is in the read or compare stage, one is
        answered at least every 12 cycles in which no fill arrives
      - assertion on a cycle counter
+   * - While the queue is not empty, the bits that the write stage would
+       use (held or registered) equal the row of the head's set
+     - invariant
+   * - No entry cleared by an invalidation becomes valid again
+     - invariant (a valid way always has a tag)
+   * - A PIN answered OK still holds its entry, valid and pinned, until
+       an invalidation passes
+     - invariant
 
 Rumur's deadlock check adds nothing here, because the clock is always
 enabled. The progress counter stands in for it. It counts only cycles
@@ -310,8 +373,8 @@ must state.
    resumes through the RESUME register.
 9. The TBU reports the drained previous epoch once per flip marker.
 10. An invalidation takes effect in the cycle that it leaves the
-    main-TLB compare stage. A fill written in that same cycle counts as
-    written, and the scan that starts afterwards removes it.
+    main-TLB compare stage. No fill is written in that cycle, and the
+    fill that arrives in it is dropped with the queue.
 11. The SRAM priority is the one in the table above. A fill is forced
     when the queue has one free entry left, and a scan that is due wins
     over a forced fill. A fill that finds the queue full with none
@@ -330,6 +393,15 @@ must state.
     ``FORCE_ONLY_WHEN_FULL`` alternative runs clean, because the fill
     that finds the queue full is dropped and a PIN's fill still finds its
     extra entry free.
+15. The victim stage registers the row of the next head's set, and a
+    waiting head keeps the bits that its write stage would have used.
+    A row update is held for one cycle and taken by the head of its set
+    (V1, V2), and a fill is forwarded to the next head of its set (V3).
+16. A fill writes the row from the row update of its set in that cycle
+    when there is one, and that update is then not held (V4).
+17. A fill in a free slot waits while a PIN compares in its set (V5). A
+    forced fill of that set does not wait, and the PIN is then answered
+    as a miss and walks (V6).
 
 Findings
 --------
@@ -345,6 +417,9 @@ cycle at least one in four), which the rule that drops a fill finding
 the queue full resolves, except for the fill that a waiting PIN needs.
 M3 is a hazard in an implementation choice that the architecture leaves
 open.
+
+V1 to V6 are the rules of the main TLB's victim and write stages
+(decisions 15 to 17). Each variant removes one of them.
 
 .. list-table::
    :header-rows: 1
@@ -391,6 +466,31 @@ open.
      - ``HOLD_READ_DATA``
      - ``tlb_pipeline.m``
      - lookup behind an invalidation hit the entry it covers
+   * - V1
+     - ``NO_HELD_UPDATE``
+     - ``tlb_pipeline.m``
+     - victim bits differ from the row of the head set
+   * - V2
+     - ``HELD_ONE_CYCLE``
+     - ``tlb_pipeline.m``
+     - victim bits differ from the row of the head set
+   * - V3
+     - ``NO_FILL_FORWARD``
+     - ``tlb_pipeline.m``
+     - victim bits differ from the row of the head set
+   * - V4
+     - ``NO_FILL_MERGE``
+     - ``tlb_pipeline.m``
+     - entry cleared by an invalidation valid again, or PIN answered OK
+       lost its entry
+   * - V5
+     - ``NO_FILL_HOLD``
+     - ``tlb_pipeline.m``
+     - PIN answered OK lost its entry
+   * - V6
+     - ``NO_PIN_CLASH``
+     - ``tlb_pipeline.m``
+     - PIN answered OK lost its entry
 
 Counterexamples as tests
 ------------------------
@@ -477,6 +577,40 @@ M3, held read data
    Seen when R keeps its read data: R hits the old entry, because its
    held tag matches and the valid bit of the way is set again.
 
+V1 to V3, registered victim bits
+   Stimulus (main-TLB unit test): set 0 holds one valid way. A lookup
+   of set 0 hits in the cycle in which the victim stage registers set 0
+   for the next head. A PIN then hits set 0 while that head waits
+   ungranted behind the PIN's second probe. Two fills of set 0 arrive in
+   consecutive cycles with the queue empty.
+   Expected: every fill's row and victim are those of its set at the
+   start of its write cycle, and the two fills take two ways.
+   Seen without the held update (``NO_HELD_UPDATE``): the head keeps the
+   victim bit from before the hit. Seen when the held update is taken
+   only in its own cycle (``HELD_ONE_CYCLE``): the pin is lost from the
+   waiting head's bits one cycle later. Seen without the fill forward
+   (``NO_FILL_FORWARD``): the second fill finds its way invalid and
+   writes over the first.
+
+V4, fill merged with a row update
+   Stimulus: an address invalidation of page A passes while set 0 holds
+   page-A entries and a fill of set 0 is queued. The scan clear of set 0
+   lands in the cycle in which that fill is written.
+   Expected: the cleared ways stay invalid, and the fill's way is valid.
+   Seen without the merge: the fill writes the row from the bits
+   registered before the clear, and the cleared entry is valid again.
+
+V5 and V6, PIN against a fill of its set
+   Stimulus: set 0 is full and its victim bit points at way 0, which
+   holds page A. A PIN of page A compares in set 0 while a fill of set 0
+   heads the queue, once with the queue below the forced level and once
+   with it at that level.
+   Expected: the fill in a free slot waits a cycle and then takes way 1.
+   The forced fill is written, and the PIN misses and walks.
+   Seen without the fill hold (``NO_FILL_HOLD``) or without the clash
+   (``NO_PIN_CLASH``): the fill takes way 0, and the PIN is answered OK
+   for an entry that is gone.
+
 Results
 -------
 
@@ -492,12 +626,12 @@ Results
    * - ``sync_protocol.m``
      - 3,189,222
      - 9,670,502
-     - 133
+     - 100
      - clean
    * - ``tlb_pipeline.m``
-     - 2,089,269
-     - 31,771,691
-     - 92
+     - 4,594,631
+     - 85,560,067
+     - 264
      - clean
    * - ``tlb_pipeline.m``, ``CLEAR_BEATS_FILL``
      - 2,134,405
