@@ -556,7 +556,7 @@ ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
     end;
     if clear_all then staged := empty_row(); end;
 
-    -- the held update reaches the head in the next cycle; a fill of its set has merged it already
+    -- held update for the head of the next cycle, unless a fill of its set merged it
     held := update & !clear_all & !NO_HELD_UPDATE;
     if held & fill_written then held := update_set != fill_set; end;
     if held then
