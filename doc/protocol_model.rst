@@ -634,15 +634,15 @@ Results
      - 264
      - clean
    * - ``tlb_pipeline.m``, ``CLEAR_BEATS_FILL``
-     - 2,134,405
-     - 32,452,523
-     - 203
+     - 6,337,862
+     - 110,308,763
+     - 563
      - clean
    * - ``tlb_pipeline.m``, ``FORCE_ONLY_WHEN_FULL``
-     - 3,558,862
-     - 67,129,320
-     - 157
-     - clean
+     - not finished
+     -
+     -
+     - not run to the end
    * - ``sync_protocol.m``, ``FLIP_KEEPS_HELD``
      - 58,670
      - 149,165
@@ -674,27 +674,69 @@ Results
      - 0
      - M1 found
    * - ``tlb_pipeline.m``, ``FORCED_FILL_FIRST``
-     - 434,814
-     - 4,425,140
-     - 9
+     - 1,661,220
+     - 23,417,412
+     - 77
      - M2 found
    * - ``tlb_pipeline.m``, ``NO_PIN_ENTRY``
-     - 1,102,586
-     - 13,415,334
-     - 31
+     - 3,403,923
+     - 61,415,488
+     - 213
      - M2 found
    * - ``tlb_pipeline.m``, ``HOLD_READ_DATA``
-     - 3,085,103
-     - 43,559,702
-     - 251
+     - 4,109,680
+     - 57,272,368
+     - 203
      - M3 found
+   * - ``tlb_pipeline.m``, ``NO_HELD_UPDATE``
+     - 47,574
+     - 82,093
+     - 0
+     - V1 found
+   * - ``tlb_pipeline.m``, ``HELD_ONE_CYCLE``
+     - 257,881
+     - 1,393,158
+     - 5
+     - V2 found
+   * - ``tlb_pipeline.m``, ``NO_FILL_FORWARD``
+     - 29
+     - 30
+     - 0
+     - V3 found
+   * - ``tlb_pipeline.m``, ``NO_FILL_MERGE``
+     - 1,024,204
+     - 12,474,188
+     - 39
+     - V4 found
+   * - ``tlb_pipeline.m``, ``NO_FILL_HOLD``
+     - 98,836
+     - 351,509
+     - 1
+     - V5 found
+   * - ``tlb_pipeline.m``, ``NO_PIN_CLASH``
+     - 155,247
+     - 493,392
+     - 1
+     - V6 found
 
-The runs shared the eight cores with other jobs at a load average of
-about 28, so the times vary from run to run. A clean run explores
-the whole state space and always reports the same counts. A run that
-finds an error stops at the first one, so its counts depend on thread
-timing, and ``MERGE_BY_PAGE`` can report either of its two properties.
-``make model`` took 4 minutes 27 seconds and ``make model-variants``
-17 minutes 38 seconds, compiles included. ``REPLAY_LOOKS_UP`` and
+The runs shared the eight cores with other jobs at a load average
+between 2 and 13, so the times vary from run to run. A clean run
+explores the whole state space and always reports the same counts. A
+run that finds an error stops at the first one, so its counts depend on
+thread timing, and ``MERGE_BY_PAGE`` and ``NO_FILL_MERGE`` can report
+either of their two properties. ``REPLAY_LOOKS_UP`` and
 ``COMMANDS_FIRST`` explore their whole state space before they report,
 because rumur decides a liveness property after exploration.
+
+``make model`` took about 6 minutes 40 seconds, compiles included, and
+both models finished within five minutes. The rows of
+``sync_protocol.m`` and its variants other than ``FLIP_KEEPS_HELD`` are
+from the run before the victim stage was modelled, because the message
+model has not changed since. The ``tlb_pipeline.m`` rows are from
+``make model-variants`` after the change, except the six V variants,
+which were run one by one through their ``model-run-`` targets. With
+the victim stage, the ``CLEAR_BEATS_FILL`` alternative takes more than
+five minutes (563 seconds). The ``FORCE_ONLY_WHEN_FULL`` alternative,
+which explored the most states before the change, had not finished
+when these results were written, so it is not shown as clean. Both
+alternatives still have to be cut down to five minutes.
