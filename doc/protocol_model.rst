@@ -644,9 +644,9 @@ Results
      -
      - not run to the end
    * - ``sync_protocol.m``, ``FLIP_KEEPS_HELD``
-     - 58,670
-     - 149,165
-     - 1
+     - 367,689
+     - 1,020,045
+     - 2
      - DR13 found
    * - ``sync_protocol.m``, ``REPLAY_LOOKS_UP``
      - 2,809,485
@@ -729,10 +729,10 @@ either of their two properties. ``REPLAY_LOOKS_UP`` and
 because rumur decides a liveness property after exploration.
 
 ``make model`` took about 6 minutes 40 seconds, compiles included, and
-both models finished within five minutes. The rows of
-``sync_protocol.m`` and its variants other than ``FLIP_KEEPS_HELD`` are
-from the run before the victim stage was modelled, because the message
-model has not changed since. The ``tlb_pipeline.m`` rows are from
+both models finished within five minutes. The rows of the
+``sync_protocol.m`` variants other than ``FLIP_KEEPS_HELD`` are from the
+run before the victim stage was modelled, because the message model has
+not changed since. The ``tlb_pipeline.m`` rows are from
 ``make model-variants`` after the change, except the six V variants,
 which were run one by one through their ``model-run-`` targets. With
 the victim stage, the ``CLEAR_BEATS_FILL`` alternative takes more than
