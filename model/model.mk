@@ -1,4 +1,4 @@
-MODEL_BUILD := $(if $(BUILD),$(BUILD),build)/model
+MODEL_BUILD := $(abspath $(if $(BUILD),$(BUILD),build)/model)
 MODEL_RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_RUMUR_FLAGS := --deadlock-detection stuck --colour off --threads 3
@@ -79,7 +79,7 @@ model: $(foreach name,$(MODEL_NAMES),$(MODEL_BUILD)/$(name).bin) model-case1
 	@for name in $(MODEL_NAMES); do \
 	  start=$$(date +%s); \
 	  status=0; \
-	  ./$(MODEL_BUILD)/$$name.bin > $(MODEL_BUILD)/$$name.log 2>&1 || status=$$?; \
+	  $(MODEL_BUILD)/$$name.bin > $(MODEL_BUILD)/$$name.log 2>&1 || status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
 	  explored=$$(grep -E 'states, [0-9]+ rules fired' $(MODEL_BUILD)/$$name.log | tail -n 1 | sed 's/^[[:space:]]*//' || true); \
 	  if [ $$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$$name.log; then \
@@ -94,7 +94,7 @@ define model_variant_run
 .PHONY: model-run-$(1)
 model-run-$(1): $(MODEL_BUILD)/$(1).bin
 	@status=0; \
-	./$(MODEL_BUILD)/$(1).bin > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
+	$(MODEL_BUILD)/$(1).bin > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
 	explored=$$$$(grep -E 'states, [0-9]+ rules fired' $(MODEL_BUILD)/$(1).log | tail -n 1 | sed 's/^[[:space:]]*//' || true); \
 	if [ $$$$status -eq 0 ] || ! grep -qE '$$(MODEL_EXPECT.$(1))' $(MODEL_BUILD)/$(1).log; then \
 	  echo 'model: $(1) did not show: $$(MODEL_EXPECT.$(1))' "(see $(MODEL_BUILD)/$(1).log)" >&2; \
@@ -110,7 +110,7 @@ define model_alternative_run
 .PHONY: model-run-$(1)
 model-run-$(1): $(MODEL_BUILD)/$(1).bin
 	@status=0; \
-	./$(MODEL_BUILD)/$(1).bin > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
+	$(MODEL_BUILD)/$(1).bin > $(MODEL_BUILD)/$(1).log 2>&1 || status=$$$$?; \
 	explored=$$$$(grep -E 'states, [0-9]+ rules fired' $(MODEL_BUILD)/$(1).log | tail -n 1 | sed 's/^[[:space:]]*//' || true); \
 	if [ $$$$status -ne 0 ] || ! grep -q 'No error found' $(MODEL_BUILD)/$(1).log; then \
 	  echo "model: $(1) FAILED (see $(MODEL_BUILD)/$(1).log)" >&2; \

@@ -158,8 +158,9 @@ Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth` ran at four seeds and `make gatesim` on the default-seed netlist of the final RTL, `make pnr` ran for every unit whose sources changed in the timing rework (results above and in `syn/README.rst`), and `make model` and `make model-variants` ran for the pipeline model's victim stage (`doc/protocol_model.rst`) |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth` ran at four seeds and `make gatesim` on the default-seed netlist of the final RTL, `make pnr` ran for every unit whose sources changed in the timing rework (results above and in `syn/README.rst`), and `make model` and the pipeline model's variants ran for its victim stage (`doc/protocol_model.rst`) |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
+| The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage: `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states | the victim stage doubled the model, whose own run was cut to 264 s by limiting PINs and invalidate-all in each run; the alternatives need the same cut, and `make model` and the six new variants ran to their results |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
