@@ -570,15 +570,18 @@ module lgn_tbu_tb #(
   longint dn_aw_taken = 0;
   longint dn_b_sent = 0;
 
-  // A transaction is bound one cycle or more before its address is presented, and an issued
-  // address can wait behind one that the port does not take. An old translation is therefore
-  // accepted if the port was stalled from the flip until the address could be loaded: the stall
-  // that ended the cycle before the address register was loaded counts as its binding cycle.
+  // A transaction is bound one cycle or more before its address is presented: two cycles when
+  // it issues through the issue stage, one when it bypasses it. The ports do not show which, so
+  // an address presented one cycle after the last cycle that may use an old translation is still
+  // accepted. An issued address can also wait behind one that the port does not take, so an old
+  // translation is accepted if the port was stalled from the flip until the address could be
+  // loaded: the stall that ended the cycle before the address register was loaded counts as its
+  // binding cycle. The exact binding cycle is checked by the bound checker's a_bind_fresh.
   longint stall_start[2] = '{-1, -1};
   longint stall_start_prev[2] = '{-1, -1};
 
   function automatic longint bind_cycle(input bit write);
-    return (stall_start_prev[write] >= 0) ? stall_start_prev[write] : cyc;
+    return (stall_start_prev[write] >= 0) ? stall_start_prev[write] : cyc - 1;
   endfunction
 
   function automatic int txn_of_dn(input bit write, input logic [PA_W-1:0] addr);
