@@ -182,7 +182,7 @@ Limits of the proofs, the reference model and the tests
 | The reference model slows down as table edits accumulate | its search for legal answers loops over pairs of table epochs; `top_cmd_storm` writes its ring as plain memory to avoid it |
 | The Spike cross-check covers stage-1 walks only | hardware A/D updating is not enabled on the hart, and its 56-bit physical addresses and memory map leave out PPN bits 53:46 and aligned 512 GiB leaves; the model's own tests cover these |
 | The cover point of an invalidate-mode quiesce clearing a pinned entry cannot tell the quiesce flush from an INVAL_ALL | both reach the main TLB in the same form; the directed quiesce test is what produces it |
-| The TBU unit testbench no longer checks the exact cycle in which a held translation is bound when the downstream port stalls | with the issue stage a chosen entry can wait in the stage, so binding cannot be seen at the port; the proof's `a_bind_fresh`, also asserted in simulation, checks it exactly |
+| The TBU unit testbench no longer checks the exact cycle in which a held translation is bound: it accepts an old translation presented one cycle later than a transaction that bypasses the issue stage may use it, and any presented after a stall that began by the flip | an entry issued through the stage is bound two cycles before its address appears and one that bypasses it one cycle before, and a chosen entry can wait in the stage while the port stalls, which the ports do not show; the proof's `a_bind_fresh`, also asserted in every simulation of the TBU, checks the binding exactly |
 | The independent main-TLB testbench cannot tell from the ports whether a scan clear landed in a fill's victim cycle, nor which of an address invalidation's two probes ran first | races of a lost scan clear show only when an entry comes back, disappears or changes the pin count; an aliasing two-probe race closes the second gap, and the proof's `a_victim_state` covers the first |
 | The top-level fill-set tests reach the victim and write stages' races by random timing and do not count them, and do not check which way a fill takes | the top level cannot see fills; the unit and independent main-TLB testbenches check every victim exactly and count each race |
 | The latency tests of a busy issue stage run on AR only | the arrangements place handshakes by hand on one channel; AW shares the stage's rules |
