@@ -21,7 +21,8 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 TIMESCALE = "1ns/1ps"
 # the context-cache testbench takes about 900 s to build while the other builds load every core
-BUILD_TIMEOUT = 1800
+# the independent main-TLB testbench ran past 1,800 s of verilation on a loaded machine
+BUILD_TIMEOUT = 3600
 SIM_KINDS = ("svtb", "cocotb")
 
 # coverage is counted on these files, minus the exclusions

@@ -109,7 +109,7 @@ limits of the customer's requirements.
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.4 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
-| RTL line and branch coverage | 99.6% of lines (3,421 of 3,434), 99.3% of branches (970 of 977); all 16 cover points hit | 90% each, every cover point | `make coverage` |
+| RTL line and branch coverage | 99.6% of lines (3,539 of 3,552), 99.2% of branches (1,010 of 1,018), all 21 cover points hit, in a run of the final RTL whose five independent main-TLB suites were not counted, because their testbench ran past the 1,800-second verilation limit, which is now 3,600 seconds | 90% each, every cover point | `make coverage` |
 | Formal proofs | 51 tasks of 14 harnesses, all pass: 47 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router, command queue and its fetch, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, victim stage, update port and covered entries, TBU order and completeness, epoch count end to end, held translations, stale fills and micro-TLB invalidation), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 29 of 30 killed, 1 waived as equivalent (m12, padding beats never sent) | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3): 593,637 to 596,214 cells, area 96,442 to 96,570 um2, worst setup slack 140.7, 147.0, 150.4 and 122.5 ps, no failing endpoint | no negative slack | `make synth` |
@@ -161,6 +161,7 @@ Checks that the release runs outside CI
 | `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; `make synth` ran at four seeds and `make gatesim` on the default-seed netlist of the final RTL, `make pnr` ran for every unit whose sources changed in the timing rework (results above and in `syn/README.rst`), and `make model` and the pipeline model's variants ran for its victim stage (`doc/protocol_model.rst`) |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage: `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states | the victim stage doubled the model, whose own run was cut to 264 s by limiting PINs and invalidate-all in each run; the alternatives need the same cut, and `make model` and the six new variants ran to their results |
+| The coverage figure of the final RTL leaves out the five independent main-TLB suites | their testbench, grown by the fill-stage races, ran past the 1,800-second verilation limit of the coverage build on a loaded machine; the limit is now 3,600 seconds, and no complete coverage run was made on it before this landing |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
