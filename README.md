@@ -68,7 +68,9 @@ The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
 a clean clone of release 1.0, on eight cores shared with synthesis and
 gate-level runs, it took 45 minutes, of which coverage took 27 and the
-proofs 7. The run before this release, on an otherwise idle machine, took 32.
+proofs 7. On the final RTL of the timing rework, lint, the 282 tests, elab
+and the proofs (11 minutes) passed, and coverage ran 35 minutes before it
+stopped on the verilation limit that this landing raises.
 
 | Target | What it does |
 | --- | --- |
