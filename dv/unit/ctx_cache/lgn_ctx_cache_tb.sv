@@ -1200,10 +1200,24 @@ module lgn_ctx_cache_tb #(
     op_ready_rate = 100;
   endtask
 
-  task automatic test_cmd_stream();
+  // a warm context for device 0, so that its port requests leave the stage at once, and a run
+  // of address invalidations posted behind it
+  task automatic warm_and_post_invals(input int count);
     pipe_op_t op;
     xreq_t r;
     cmd_op_t inv;
+    r = keyed_request(0, pid_pool[0], 0);
+    single(r, op);
+    drain(200);
+
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_VA;
+    for (int i = 0; i < count; i++) send_cmd(inv);
+  endtask
+
+  task automatic test_cmd_stream();
+    xreq_t r;
     int device;
     int index;
     int req_waited;
@@ -1217,14 +1231,7 @@ module lgn_ctx_cache_tb #(
 
     // a warm context, so that every port request leaves the stage at once
     device = 0;
-    r = keyed_request(device, pid_pool[0], 0);
-    single(r, op);
-    drain(200);
-
-    inv = '0;
-    inv.kind = COP_INVAL;
-    inv.inval.scope = INV_VA;
-    for (int i = 0; i < 400; i++) send_cmd(inv);
+    warm_and_post_invals(400);
     repeat (3) step();
 
     index = 0;
@@ -1273,23 +1280,14 @@ module lgn_ctx_cache_tb #(
   // that enters leaves one cycle later, except a replay that misses again, so the count of ops
   // that went ahead of a request can only fall short.
   task automatic test_replay_stream();
-    pipe_op_t op;
     xreq_t r;
     xreq_t cold;
-    cmd_op_t inv;
     int index;
 
     start_directed_stream();
     mem_ready_rate = 100;
     mem_latency_max = 40;
-    r = keyed_request(0, pid_pool[0], 0);
-    single(r, op);
-    drain(200);
-
-    inv = '0;
-    inv.kind = COP_INVAL;
-    inv.inval.scope = INV_VA;
-    for (int i = 0; i < 600; i++) send_cmd(inv);
+    warm_and_post_invals(600);
 
     // a request is offered only while the miss buffer has an entry for it, as the credits ensure
     most_req_ops_passed = 0;
@@ -1407,9 +1405,7 @@ module lgn_ctx_cache_tb #(
   // devices that replay into it, and port requests offered throughout. The waits are counted
   // from the operations that enter the context stage.
   task automatic test_storm_waits();
-    pipe_op_t op;
     xreq_t r;
-    cmd_op_t inv;
     int index;
     int req_waited;
     int cmd_waited;
@@ -1425,14 +1421,7 @@ module lgn_ctx_cache_tb #(
     start_directed_stream();
     mem_ready_rate = 100;
     mem_latency_max = 30;
-    r = keyed_request(0, pid_pool[0], 0);
-    single(r, op);
-    drain(200);
-
-    inv = '0;
-    inv.kind = COP_INVAL;
-    inv.inval.scope = INV_VA;
-    for (int i = 0; i < 800; i++) send_cmd(inv);
+    warm_and_post_invals(800);
 
     index = 0;
     cold = keyed_request(1, pid_pool[0], 0);
