@@ -51,7 +51,7 @@ $(PYTHON) tools/verdict.py synth $(BUILD)/synth/run.json $$status $(BUILD)/synth
 endef
 
 # pnr: unit by unit, each synthesized alone, laid out by the stock flow on laypnr, then equivalence
-PNR_UNITS ?= lgn_pwr_ctrl lgn_regs lgn_mem_if lgn_xreq_arb lgn_fltq lgn_cmdq lgn_walk_cache \
+PNR_UNITS ?= lgn_pwr_ctrl lgn_regs lgn_mem_if lgn_xreq_arb lgn_fltq lgn_cmdq lgn_prq lgn_walk_cache \
   lgn_ctx_cache lgn_ptw lgn_tbu lgn_main_tlb
 PNR_UNIT ?= $(PNR_UNITS)
 
