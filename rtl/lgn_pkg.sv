@@ -46,7 +46,7 @@ package lgn_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned VERSION_FIELD_W = 8;
   localparam logic [VERSION_FIELD_W-1:0] VERSION_MAJOR = 8'd1;
-  localparam logic [VERSION_FIELD_W-1:0] VERSION_MINOR = 8'd0;
+  localparam logic [VERSION_FIELD_W-1:0] VERSION_MINOR = 8'd1;
 
   // translation buffer unit
   localparam int unsigned UTLB_ENTRIES = 32;
@@ -60,9 +60,10 @@ package lgn_pkg;
   localparam int unsigned PORT_CREDITS = 4;
   localparam int unsigned CREDIT_W = 3;
   localparam int unsigned CMDQ_CREDITS = 1;
+  localparam int unsigned PRQ_CREDITS = 1;
   localparam int unsigned CTX_ENTRIES = 16;
   localparam int unsigned CTX_IDX_W = 4;
-  localparam int unsigned CTX_MB_DEPTH = NUM_PORTS * PORT_CREDITS + CMDQ_CREDITS;
+  localparam int unsigned CTX_MB_DEPTH = NUM_PORTS * PORT_CREDITS + CMDQ_CREDITS + PRQ_CREDITS;
   localparam int unsigned DDT_LEAF_INDEX_W = 6;
   localparam int unsigned CTX_BYTES = 64;
   localparam int unsigned PT_ENTRY_BYTES = 16;
@@ -95,6 +96,13 @@ package lgn_pkg;
   localparam int unsigned RESUME_WINDOW = 8;
   localparam int unsigned MSI_DATA_W = 32;
 
+  // page requests
+  localparam int unsigned PRG_INDEX_W = 9;
+  localparam int unsigned PRG_CODE_W = 4;
+  localparam int unsigned PRQ_RSP_DEPTH = 2;
+  localparam int unsigned PRQ_REC_DEPTH = NUM_PORTS;
+  localparam int unsigned PRQ_RECORD_BEATS = 4;
+
   // power
   localparam int unsigned HYST_W = 8;
 
@@ -103,6 +111,7 @@ package lgn_pkg;
   localparam logic [MEM_ID_W-1:0] MEM_ID_CTX = 4'd8;
   localparam logic [MEM_ID_W-1:0] MEM_ID_CMDQ = 4'd9;
   localparam logic [MEM_ID_W-1:0] MEM_ID_FLTQ = 4'd10;
+  localparam logic [MEM_ID_W-1:0] MEM_ID_PRQ = 4'd11;
 
   typedef enum logic [1:0] {
     DIR_OFF       = 2'd0,
@@ -164,8 +173,16 @@ package lgn_pkg;
     OP_INVAL_ALL  = 8'h06,
     OP_PIN        = 8'h07,
     OP_RESUME     = 8'h08,
-    OP_SYNC       = 8'h09
+    OP_SYNC       = 8'h09,
+    OP_PRGR       = 8'h0A
   } cmd_opcode_e;
+
+  // page response codes
+  typedef enum logic [PRG_CODE_W-1:0] {
+    PRG_SUCCESS = 4'd0,
+    PRG_INVALID = 4'd1,
+    PRG_FAILURE = 4'd15
+  } prg_code_e;
 
   typedef enum logic [3:0] {
     CQ_ERR_NONE    = 4'd0,
@@ -201,7 +218,8 @@ package lgn_pkg;
   typedef enum logic [1:0] {
     TBU_OK        = 2'd0,
     TBU_TERMINATE = 2'd1,
-    TBU_STALL     = 2'd2
+    TBU_STALL     = 2'd2,
+    TBU_PAGE_REQ  = 2'd3
   } tbu_status_e;
 
   typedef enum logic [1:0] {
@@ -244,9 +262,10 @@ package lgn_pkg;
     GU_PTW  = 4'd8,
     GU_CMDQ = 4'd9,
     GU_FLTQ = 4'd10,
-    GU_MEM  = 4'd11
+    GU_MEM  = 4'd11,
+    GU_PRQ  = 4'd12
   } gated_unit_e;
-  localparam int unsigned NUM_GATED = 12;
+  localparam int unsigned NUM_GATED = 13;
 
   typedef struct packed {
     logic write;
@@ -270,7 +289,8 @@ package lgn_pkg;
   } ddt_l1_entry_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
+    logic [14:0] reserved;
+    logic pre;
     logic [ASID_W-1:0] asid;
     logic [VMID_W-1:0] vmid;
     logic [4:0] pt_size;
@@ -348,6 +368,7 @@ package lgn_pkg;
     logic suppress;
     logic sum;
     logic pide;
+    logic pre;
     logic [VMID_W-1:0] vmid;
     logic [ASID_W-1:0] asid;
     logic [PPN_W-1:0] s1_root;
@@ -374,6 +395,7 @@ package lgn_pkg;
   typedef struct packed {
     logic [PORT_W-1:0] port;
     logic pin;
+    logic page_req;
     tbu_req_t req;
   } xreq_t;
 
@@ -447,6 +469,7 @@ package lgn_pkg;
     logic ctx_stall;
     logic ctx_suppress;
     logic ctx_pide;
+    logic ctx_pre;
     logic pin_done;
     inval_t inval;
   } crsp_t;
@@ -482,7 +505,66 @@ package lgn_pkg;
     logic [VPN_W-1:0] gpa_page;
   } fault_rec_t;
 
-  typedef struct packed {logic [PORT_W-1:0] port;} credit_t;
+  typedef struct packed {
+    logic page_req;
+    logic [PORT_W-1:0] port;
+  } credit_t;
+
+  // page request as taken from a port's channel
+  typedef struct packed {
+    logic [DID_W-1:0] did;
+    logic [PID_W-1:0] pid;
+    logic pid_valid;
+    logic read;
+    logic write;
+    logic exec;
+    logic priv;
+    logic [VPN_W-1:0] page;
+    logic [PRG_INDEX_W-1:0] group;
+    logic last;
+  } page_req_t;
+
+  // page response as sent on a port's channel
+  typedef struct packed {
+    logic [DID_W-1:0] did;
+    logic [PID_W-1:0] pid;
+    logic pid_valid;
+    logic [PRG_INDEX_W-1:0] group;
+    logic [PRG_CODE_W-1:0] code;
+  } page_rsp_t;
+
+  // PRGR command handed to the page-request unit
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    page_rsp_t rsp;
+  } prgr_t;
+
+  // context-stage outcome of a page request, from the response router
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic record;
+    logic stale;
+  } prq_outcome_t;
+
+  // page-request record, 32 bytes
+  typedef struct packed {
+    logic [127:0] reserved_hi;
+    logic [VPN_W-1:0] page;
+    logic [11:0] page_zero;
+    logic [2:0] reserved_top;
+    logic [PRG_INDEX_W-1:0] group;
+    logic [PID_W-1:0] pid;
+    logic [DID_W-1:0] did;
+    logic [5:0] reserved_mid;
+    logic [PORT_W-1:0] port;
+    logic [1:0] reserved_flags;
+    logic pid_valid;
+    logic last;
+    logic priv;
+    logic exec;
+    logic write;
+    logic read;
+  } prq_record_t;
 
   typedef struct packed {
     logic valid;
