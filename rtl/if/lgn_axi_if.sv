@@ -30,9 +30,10 @@ interface lgn_axi_if #(
   logic              w_valid;
   logic              w_ready;
 
-  // write response
+  // write response, b_user and r_user carry the page-request hint upstream
   logic [  ID_W-1:0] b_id;
   logic [       1:0] b_resp;
+  logic              b_user;
   logic              b_valid;
   logic              b_ready;
 
@@ -55,6 +56,7 @@ interface lgn_axi_if #(
   logic [  ID_W-1:0] r_id;
   logic [DATA_W-1:0] r_data;
   logic [       1:0] r_resp;
+  logic              r_user;
   logic              r_last;
   logic              r_valid;
   logic              r_ready;
@@ -65,12 +67,12 @@ interface lgn_axi_if #(
       input aw_ready,
       output w_data, w_strb, w_last, w_valid,
       input w_ready,
-      input b_id, b_resp, b_valid,
+      input b_id, b_resp, b_user, b_valid,
       output b_ready,
       output ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot, ar_qos,
       output ar_region, ar_user, ar_valid,
       input ar_ready,
-      input r_id, r_data, r_resp, r_last, r_valid,
+      input r_id, r_data, r_resp, r_user, r_last, r_valid,
       output r_ready
   );
 
@@ -80,12 +82,12 @@ interface lgn_axi_if #(
       output aw_ready,
       input w_data, w_strb, w_last, w_valid,
       output w_ready,
-      output b_id, b_resp, b_valid,
+      output b_id, b_resp, b_user, b_valid,
       input b_ready,
       input ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot, ar_qos,
       input ar_region, ar_user, ar_valid,
       output ar_ready,
-      output r_id, r_data, r_resp, r_last, r_valid,
+      output r_id, r_data, r_resp, r_user, r_last, r_valid,
       input r_ready
   );
 
@@ -93,10 +95,10 @@ interface lgn_axi_if #(
       input aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_lock, aw_cache, aw_prot, aw_qos,
       input aw_region, aw_user, aw_atop, aw_valid, aw_ready,
       input w_data, w_strb, w_last, w_valid, w_ready,
-      input b_id, b_resp, b_valid, b_ready,
+      input b_id, b_resp, b_user, b_valid, b_ready,
       input ar_id, ar_addr, ar_len, ar_size, ar_burst, ar_lock, ar_cache, ar_prot, ar_qos,
       input ar_region, ar_user, ar_valid, ar_ready,
-      input r_id, r_data, r_resp, r_last, r_valid, r_ready
+      input r_id, r_data, r_resp, r_user, r_last, r_valid, r_ready
   );
 
 endinterface

@@ -20,15 +20,16 @@ interface lgn_cq_csr_if ();
   pin_status_e                    pin_status;
   logic                           sync_irq;
   logic                           err_irq;
+  logic                           prgr_full;
 
   modport regs(
       output base_ppn, size_log2, tail, enable, err_clear, resume_valid, resume_tag, resume_retry,
-      input head, busy, err, err_code, pin_status, sync_irq, err_irq
+      input head, busy, err, err_code, pin_status, sync_irq, err_irq, prgr_full
   );
 
   modport cmdq(
       input base_ppn, size_log2, tail, enable, err_clear, resume_valid, resume_tag, resume_retry,
-      output head, busy, err, err_code, pin_status, sync_irq, err_irq
+      output head, busy, err, err_code, pin_status, sync_irq, err_irq, prgr_full
   );
 
 endinterface

@@ -11,16 +11,19 @@ interface lgn_perf_if ();
   logic                 walk_start;
   logic                 walk_read;
   logic                 fault_record;
+  logic                 prq_record;
+  logic                 prq_auto;
   logic                 gated_idle;
 
   modport tbus(output xlate, utlb_hit);
   modport tlb(output tlb_lookup, tlb_hit, tlb_sram_read);
   modport ptw(output walk_start, walk_read);
   modport fltq(output fault_record);
+  modport prq(output prq_record, prq_auto);
   modport pwr(output gated_idle);
   modport regs(
       input xlate, utlb_hit, tlb_lookup, tlb_hit, tlb_sram_read, walk_start, walk_read,
-      input fault_record, gated_idle
+      input fault_record, prq_record, prq_auto, gated_idle
   );
 
 endinterface
