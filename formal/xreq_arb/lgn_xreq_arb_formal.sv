@@ -14,7 +14,9 @@ module lgn_xreq_arb_formal
     input crsp_t                    ptw_data_i,
     input logic                     marker_valid_i,
     input marker_t                  marker_i,
-    input logic                     fault_accept_i
+    input logic                     fault_accept_i,
+    input logic                     prq_valid_i,
+    input xreq_t                    prq_data_i
 );
 
   localparam int unsigned OUT_W = CREDIT_W + 1;
@@ -27,6 +29,8 @@ module lgn_xreq_arb_formal
   lgn_stream_if #(.T(marker_t)) marker_in ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp ();
   lgn_fault_if fault ();
+  lgn_stream_if #(.T(xreq_t)) prq_req ();
+  lgn_prq_path_if prq_path ();
 
   logic [NUM_PORTS-1:0] port_ready;
   logic                 busy;
@@ -47,11 +51,14 @@ module lgn_xreq_arb_formal
   assign marker_in.valid = marker_valid_i;
   assign marker_in.data = marker_i;
   assign fault.accept = fault_accept_i;
+  assign prq_req.valid = prq_valid_i;
+  assign prq_req.data = prq_data_i;
 
   lgn_xreq_arb u_dut (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .ports    (ports),
+      .prq_req  (prq_req),
       .req_out  (req_out),
       .credit_in(credit_in),
       .tlb_rsp  (tlb_rsp),
@@ -59,6 +66,7 @@ module lgn_xreq_arb_formal
       .marker_in(marker_in),
       .pin_rsp  (pin_rsp),
       .fault    (fault),
+      .prq_path (prq_path),
       .busy_o   (busy)
   );
 
@@ -87,7 +95,7 @@ module lgn_xreq_arb_formal
     logic [ PORT_W:0] lost;
 
     assign take = port_ready[port];
-    assign give = credit_valid_i && (credit_i.port == PORT_W'(port));
+    assign give = credit_valid_i && !credit_i.page_req && (credit_i.port == PORT_W'(port));
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -111,7 +119,7 @@ module lgn_xreq_arb_formal
     a_take_limit :
     assert property (@(posedge clk_i) !initialized || !take || outstanding < OUT_W'(PORT_CREDITS));
 
-    // a waiting port with a free credit loses at most three taken requests
+    // a waiting port with a free credit loses at most four taken requests
     always_ff @(posedge clk_i) begin
       if (!rst_ni || !port_valid_i[port] || take || outstanding == OUT_W'(PORT_CREDITS)) begin
         lost <= '0;
@@ -121,8 +129,60 @@ module lgn_xreq_arb_formal
     end
 
     a_bounded_wait :
-    assert property (@(posedge clk_i) !initialized || lost <= (PORT_W + 1)'(NUM_PORTS - 1));
+    assert property (@(posedge clk_i) !initialized || lost <= (PORT_W + 1)'(NUM_PORTS));
   end
+
+  // the page-request unit holds its request and gets its credit back only when one is taken
+  logic              prq_waiting;
+  xreq_t             prq_waiting_data;
+  logic              prq_take;
+  logic              prq_give;
+  logic  [OUT_W-1:0] prq_outstanding;
+  logic  [ PORT_W:0] prq_lost;
+
+  assign prq_take = prq_req.ready;
+  assign prq_give = credit_valid_i && credit_i.page_req;
+
+  always_ff @(posedge clk_i) begin
+    prq_waiting <= rst_ni && prq_valid_i && !prq_take;
+    prq_waiting_data <= prq_data_i;
+    if (!rst_ni) begin
+      prq_outstanding <= '0;
+    end else begin
+      prq_outstanding <= prq_outstanding + OUT_W'(prq_take) - OUT_W'(prq_give);
+    end
+  end
+
+  assume property (@(posedge clk_i) !prq_waiting ||
+      (prq_valid_i && prq_data_i == prq_waiting_data));
+
+  assume property (@(posedge clk_i) !prq_give || prq_outstanding != '0);
+
+  a_prq_credit_free :
+  assert property (@(posedge clk_i) !initialized ||
+      u_dut.prq_credit == (prq_outstanding < OUT_W'(PRQ_CREDITS)));
+
+  a_prq_take_limit :
+  assert property (@(posedge clk_i) !initialized || !prq_take ||
+      prq_outstanding < OUT_W'(PRQ_CREDITS));
+
+  // a waiting page request with its credit free loses at most four taken requests
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !prq_valid_i || prq_take || prq_outstanding == OUT_W'(PRQ_CREDITS)) begin
+      prq_lost <= '0;
+    end else if (out_ready_i && req_out.valid) begin
+      prq_lost <= prq_lost + 1'b1;
+    end
+  end
+
+  a_prq_bounded_wait :
+  assert property (@(posedge clk_i) !initialized || prq_lost <= (PORT_W + 1)'(NUM_PORTS));
+
+  a_prq_take_matches :
+  assert property (@(posedge clk_i) !initialized || !prq_take ||
+      (out_ready_i && req_out.valid && port_ready == '0 && req_out.data.page_req &&
+       !req_out.data.pin && req_out.data.port == prq_data_i.port &&
+       req_out.data.req == prq_data_i.req));
 
   // a refused request stays on the output unchanged
   logic  out_held;
@@ -144,9 +204,17 @@ module lgn_xreq_arb_formal
   crsp_t                         taken_crsp;
   logic          [NUM_PORTS-1:0] expected_ports;
   logic                          expected_pin;
+  logic                          expected_outcome;
+  logic                          expected_inval;
+  logic                          taken_hint;
   logic          [NUM_PORTS-1:0] delivered_ports;
   logic          [NUM_PORTS-1:0] next_ports;
   logic                          next_pin;
+  logic                          next_outcome;
+  logic                          next_inval;
+  logic                          next_hint;
+  logic                          next_record;
+  logic                          next_stale;
   tbu_rsp_kind_e                 next_kind;
   logic          [ MB_IDX_W-1:0] next_slot;
 
@@ -155,14 +223,24 @@ module lgn_xreq_arb_formal
   assign marker_taken = marker_valid_i && marker_in.ready;
   assign taken_crsp = ptw_taken ? ptw_data_i : tlb_data_i;
 
+  assign taken_hint = (tlb_taken || ptw_taken) && taken_crsp.kind == CRSP_XLATE &&
+      !taken_crsp.req.pin && !taken_crsp.req.page_req && !taken_crsp.req.req.prefetch &&
+      taken_crsp.status == XS_FAULT && taken_crsp.ctx_pre &&
+      (taken_crsp.cause == CAUSE_S1_PAGE_FAULT || taken_crsp.cause == CAUSE_GUEST_PAGE_FAULT);
+
   always_comb begin
-    expected_ports = '0;
-    expected_pin   = 1'b0;
+    expected_ports   = '0;
+    expected_pin     = 1'b0;
+    expected_outcome = 1'b0;
+    expected_inval   = 1'b0;
     if (marker_taken) begin
       expected_ports = (marker_i.kind == MARK_FLIP) ? '1 : NUM_PORTS'(1) << marker_i.port;
     end else if (tlb_taken || ptw_taken) begin
       if (taken_crsp.kind == CRSP_INVAL) begin
         expected_ports = '1;
+        expected_inval = 1'b1;
+      end else if (taken_crsp.req.page_req) begin
+        expected_outcome = 1'b1;
       end else if (taken_crsp.req.pin) begin
         expected_pin = 1'b1;
       end else begin
@@ -177,7 +255,12 @@ module lgn_xreq_arb_formal
 
   always_ff @(posedge clk_i) begin
     next_ports <= rst_ni ? expected_ports : '0;
-    next_pin   <= rst_ni && expected_pin;
+    next_pin <= rst_ni && expected_pin;
+    next_outcome <= rst_ni && expected_outcome;
+    next_inval <= rst_ni && expected_inval;
+    next_hint <= taken_hint;
+    next_record <= taken_crsp.status == XS_OK;
+    next_stale <= taken_crsp.stale;
     if (marker_taken) begin
       next_kind <= (marker_i.kind == MARK_FLIP) ? TRSP_FLIP : TRSP_RESUME;
       next_slot <= marker_i.slot;
@@ -192,7 +275,21 @@ module lgn_xreq_arb_formal
 
   a_delivered :
   assert property (@(posedge clk_i) !initialized ||
-      (delivered_ports == next_ports && pin_rsp.valid == next_pin));
+      (delivered_ports == next_ports && pin_rsp.valid == next_pin &&
+       prq_path.outcome_valid == next_outcome && prq_path.inval_valid == next_inval));
+
+  a_outcome_fields :
+  assert property (@(posedge clk_i) !initialized || !prq_path.outcome_valid ||
+      (prq_path.outcome.record == next_record && prq_path.outcome.stale == next_stale));
+
+  // the hint status only under the PRE rule, and never a fault record with it
+  a_hint_status :
+  assert property (@(posedge clk_i) !initialized || delivered_ports == '0 ||
+      next_kind != TRSP_XLATE || ((ports[0].rsp.status == TBU_PAGE_REQ) == next_hint));
+
+  a_no_record :
+  assert property (@(posedge clk_i) !fault.valid ||
+      (!taken_hint && !taken_crsp.req.page_req && !taken_crsp.req.pin));
 
   a_delivered_kind :
   assert property (@(posedge clk_i) !initialized || delivered_ports == '0 ||
@@ -201,11 +298,12 @@ module lgn_xreq_arb_formal
 
   // one port taken at a time, and the request carries its port number
   a_one_take :
-  assert property (@(posedge clk_i) (port_ready & (port_ready - 1'b1)) == '0);
+  assert property (@(posedge clk_i) (port_ready & (port_ready - 1'b1)) == '0 &&
+      !(prq_take && port_ready != '0));
 
   a_take_matches :
   assert property (@(posedge clk_i) !initialized || port_ready == '0 ||
       (out_ready_i && req_out.valid && port_ready[req_out.data.port] && !req_out.data.pin &&
-       req_out.data.req == port_req_i[req_out.data.port]));
+       !req_out.data.page_req && req_out.data.req == port_req_i[req_out.data.port]));
 
 endmodule

@@ -8,6 +8,7 @@ rtl/if/lgn_tbu_ctl_if.sv
 rtl/if/lgn_mem_rd_if.sv
 rtl/if/lgn_mem_wr_if.sv
 rtl/if/lgn_fault_if.sv
+rtl/if/lgn_prq_path_if.sv
 rtl/if/lgn_cq_csr_if.sv
 rtl/if/lgn_fq_csr_if.sv
 rtl/if/lgn_cfg_if.sv
