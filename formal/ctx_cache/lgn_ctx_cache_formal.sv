@@ -120,6 +120,13 @@ module lgn_ctx_cache_formal
     end
   end
 
+  // a page request leaves resolved, and passes only with a context that enables it
+  a_page_req_resolved :
+  assert property (@(posedge clk_i) !initialized || !op_out.valid ||
+      op_out.data.kind != POP_REQ || !op_out.data.req.page_req ||
+      (op_out.data.resolved && (op_out.data.status == XS_FAULT ||
+       (op_out.data.status == XS_OK && op_out.data.ctx.pre))));
+
   // a walk that an invalidation passed while it was reading never fills
   a_no_stale_fill :
   assert property (@(posedge clk_i) !initialized || !u_dut.walk_fill || !(walk_stale || inval));

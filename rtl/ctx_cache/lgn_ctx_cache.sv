@@ -329,6 +329,24 @@ module lgn_ctx_cache
   assign s2_ok = (found_ctx.s2_fmt == S2_SV48X4) ? (vpn[VPN_W-1:50-PAGE_W] == '0) :
       (vpn[VPN_W-1:41-PAGE_W] == '0);
 
+  // outcome of a page request: recorded only for a valid context with PRE set
+  logic         page_ok;
+  fault_cause_e page_cause;
+
+  always_comb begin
+    page_ok    = 1'b0;
+    page_cause = CAUSE_NONE;
+    if (dir_mode != DIR_TWO_LEVEL) begin
+      page_cause = CAUSE_NONE;
+    end else if (stage_err) begin
+      page_cause = fault_cause_e'(replay_cause);
+    end else if (!(found_ctx.mode inside {MODE_BYPASS, MODE_S1, MODE_S2, MODE_NESTED})) begin
+      page_cause = CAUSE_FAULT_ALL;
+    end else begin
+      page_ok = found_ctx.pre;
+    end
+  end
+
   // outcome of the stage
   pipe_op_t stage_op;
   logic     stage_miss;
@@ -390,6 +408,15 @@ module lgn_ctx_cache
             stage_op.ctx.stall = 1'b0;
           end
         endcase
+      end
+
+      // A page request takes the context, the miss and the error of a translation and only its
+      // outcome of its own. The request's kind selects these few fields last, because it comes
+      // late from the arbiter's multiplexer.
+      if (stage_req.page_req && !stage_miss) begin
+        stage_op.resolved = 1'b1;
+        stage_op.status   = page_ok ? XS_OK : XS_FAULT;
+        stage_op.cause    = page_cause;
       end
     end
   end

@@ -98,6 +98,19 @@ module lgn_ctx_cache_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) reading |-> !mem_req_valid)
   else $error("second directory read before the first completed");
 
+  // page requests leave the stage resolved, and pass only with a context that enables them
+  a_page_req_resolved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op.kind == POP_REQ && op.req.page_req |->
+      op.resolved && op.status inside {XS_OK, XS_FAULT} && !op.req.pin)
+  else $error("page request left the context stage unresolved or with another status");
+
+  a_page_req_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op.kind == POP_REQ && op.req.page_req && op.status == XS_OK |->
+      op.ctx.pre && op.cause == CAUSE_NONE && op.ctx.mode != MODE_FAULT_ALL)
+  else $error("page request passed without a context that enables page requests");
+
   // op selection and miss buffer
   a_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(

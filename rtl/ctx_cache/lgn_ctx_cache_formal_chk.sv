@@ -41,7 +41,7 @@ module lgn_ctx_cache_formal_chk
     input logic                      mb_free_any
 );
 
-  localparam int unsigned TAG_W = STALL_TAG_W + 1;
+  localparam int unsigned TAG_W = STALL_TAG_W + 2;
   localparam int unsigned TAGS = 1 << TAG_W;
   localparam int unsigned WALK_READS = 3;
   localparam int unsigned MISS_WALKS = CTX_MB_DEPTH;
@@ -53,7 +53,7 @@ module lgn_ctx_cache_formal_chk
   default disable iff (!rst_ni);
 
   function automatic logic [TAG_W-1:0] tag_of(input xreq_t req);
-    return {req.pin, req.port, req.req.slot};
+    return {req.page_req, req.pin, req.port, req.req.slot};
   endfunction
 
   // a walk that an invalidation passed while it was reading never fills

@@ -108,6 +108,7 @@ module lgn_ctx_dir_walker
           suppress: dc0.suppress,
           sum: dc0.sum,
           pide: dc0.pide,
+          pre: dc0.pre,
           vmid: dc0.vmid,
           asid: dc0.asid,
           s1_root: dc1.ppn,

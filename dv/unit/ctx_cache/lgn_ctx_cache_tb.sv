@@ -6,7 +6,7 @@ module lgn_ctx_cache_tb #(
   import lgn_pkg::*;
 
   localparam int unsigned NUM_DEVICES = 28;
-  localparam int unsigned NUM_TAGS = 128;
+  localparam int unsigned NUM_TAGS = 256;
   localparam int unsigned MAX_OUTSTANDING = NUM_PORTS * PORT_CREDITS;
   localparam int unsigned TIMEOUT = 20000;
   localparam logic [PPN_W-1:0] DDT_PPN = 36'h0_0008_0000;
@@ -111,6 +111,13 @@ module lgn_ctx_cache_tb #(
 
     r  = '0;
     va = {req.req.vpn, 12'h000};
+    // a page request takes the context fields of a translation, with an outcome of its own
+    if (req.page_req && dir_mode == DIR_BARE) begin
+      r = fault_result(CAUSE_NONE);
+      r.ctx.mode = MODE_BYPASS;
+      return r;
+    end
+    if (req.page_req && dir_mode != DIR_TWO_LEVEL) return fault_result(CAUSE_NONE);
     if (dir_mode == DIR_BARE) begin
       r.resolved = 1'b1;
       r.ctx.mode = MODE_BYPASS;
@@ -143,7 +150,7 @@ module lgn_ctx_cache_tb #(
     stage1 = (mode == 2) || (mode == 4);
     stage2 = (mode == 3) || (mode == 4);
     pt_pages = (pt_size > 8) ? (1 << ((pt_size > 20 ? 20 : pt_size) - 8)) : 1;
-    if (mode > 4 || dw[0][63:48] != 0 || dw[1][63:36] != 0 || dw[2][63:36] != 0 ||
+    if (mode > 4 || dw[0][63:49] != 0 || dw[1][63:36] != 0 || dw[2][63:36] != 0 ||
         dw[3][63:36] != 0 || dw[4] != 0 || dw[5] != 0 || dw[6] != 0 || dw[7] != 0 ||
         (stage2 && dw[2][1:0] != 0) ||
         (stage1 && pide && (pt_size > 20 || (dw[3][35:0] % pt_pages) != 0)))
@@ -158,6 +165,7 @@ module lgn_ctx_cache_tb #(
         suppress: dw[0][8],
         sum: dw[0][10],
         pide: pide,
+        pre: dw[0][48],
         vmid: dw[0][31:16],
         asid: dw[0][47:32],
         s1_root: dw[1][35:0],
@@ -175,6 +183,16 @@ module lgn_ctx_cache_tb #(
         return fault_result(CAUSE_PT_INVALID, 1, dw[0][8]);
       r.ctx.asid = pt[0][31:16];
       r.ctx.s1_root = pt[1][35:0];
+    end
+
+    // a page request passes on a valid context with PRE and any mode but FAULT_ALL
+    if (req.page_req) begin
+      r.resolved = 1;
+      r.status = (mode != 0 && dw[0][48]) ? XS_OK : XS_FAULT;
+      r.cause = (mode == 0) ? CAUSE_FAULT_ALL : CAUSE_NONE;
+      if (mode == 0) r.ctx.stall = 0;
+      if (mode == 1 && va[63:48] != 0) r.ctx.stall = 0;
+      return r;
     end
 
     case (mode)
@@ -227,7 +245,8 @@ module lgn_ctx_cache_tb #(
 
   // a random context, mostly good, sometimes broken in one way
   task automatic write_context(int device, int flaw, int force_mode = -1, int force_pide = -1,
-                               int force_pt_size = -1, int force_formats = -1);
+                               int force_pt_size = -1, int force_formats = -1,
+                               int force_pre = -1);
     logic [63:0] dw[8];
     logic [2:0] mode;
     logic [4:0] pt_size;
@@ -244,6 +263,7 @@ module lgn_ctx_cache_tb #(
     dw[0][10] = 1'($urandom);
     dw[0][15:11] = pt_size;
     dw[0][47:16] = $urandom;
+    dw[0][48] = (force_pre >= 0) ? 1'(force_pre) : 1'($urandom);
     dw[1] = {28'h0, 4'($urandom), $urandom};
     dw[2] = {28'h0, 4'($urandom), $urandom & 32'hffff_fffc};
     dw[3] = 64'(pt_of(device) >> 12);
@@ -260,7 +280,7 @@ module lgn_ctx_cache_tb #(
         // an aligned table on every other device, so that the size alone makes the fault
         if ((device % 2) == 0) dw[3] = 64'h0001_0000;
       end
-      4: dw[0][48+$urandom_range(0, 15)] = 1'b1;
+      4: dw[0][49+$urandom_range(0, 14)] = 1'b1;
       5: dw[1][36+$urandom_range(0, 27)] = 1'b1;
       6: dw[$urandom_range(4, 7)][$urandom_range(0, 63)] = 1'b1;
       7: begin
@@ -375,6 +395,8 @@ module lgn_ctx_cache_tb #(
   int modify_rate = 0;
   int pred_rate = 0;
   bit allow_pin = 1;
+  int page_req_rate = 0;
+  bit page_req_busy = 0;
   int device_span = NUM_DEVICES;
   dir_mode_e dir_mode = DIR_TWO_LEVEL;
 
@@ -430,11 +452,13 @@ module lgn_ctx_cache_tb #(
   int n_resolved = 0;
   int n_lookup = 0;
   int n_inval = 0;
+  int n_page_ok = 0;
+  int n_page_fault = 0;
   int n_cause[256];
   bit saw_stale = 0;
 
   function automatic int tag_of(xreq_t r);
-    return int'({r.pin, r.port, r.req.slot});
+    return int'({r.page_req, r.pin, r.port, r.req.slot});
   endfunction
 
   function automatic logic [VPN_W-1:0] random_vpn();
@@ -452,15 +476,16 @@ module lgn_ctx_cache_tb #(
     endcase
   endfunction
 
-  function automatic xreq_t random_request(bit pin);
+  function automatic xreq_t random_request(bit pin, bit page_req = 0);
     xreq_t r;
     int device;
     device = $urandom_range(0, device_span - 1);
     r = '0;
     r.pin = pin;
+    r.page_req = page_req;
     r.port = pin ? '0 : PORT_W'($urandom);
-    r.req.prefetch = pin ? 1'b0 : 1'($urandom);
-    r.req.slot = pin ? '0 : MB_IDX_W'($urandom);
+    r.req.prefetch = (pin || page_req) ? 1'b0 : 1'($urandom);
+    r.req.slot = (pin || page_req) ? '0 : MB_IDX_W'($urandom);
     r.req.did = dev_did[device];
     r.req.pid = pid_pool[$urandom_range(0, 7)];
     r.req.vpn = random_vpn();
@@ -528,6 +553,7 @@ module lgn_ctx_cache_tb #(
     replay_run = 0;
     outstanding = 0;
     pin_busy = 0;
+    page_req_busy = 0;
     inval_expected.delete();
     cmd_queue.delete();
     cmd_pushed   = 0;
@@ -631,7 +657,8 @@ module lgn_ctx_cache_tb #(
       out_since[t] = cycle;
       out_reads[t] = dir_reads;
       out_inval[t] = 0;
-      outstanding++;
+      if (req_in.data.page_req) page_req_busy = 1;
+      else outstanding++;
     end
     if (cmd_taken) begin
       cmd_accepted++;
@@ -721,6 +748,11 @@ module lgn_ctx_cache_tb #(
             $display("  expected %s", describe(out_exp0[t].resolved, out_exp0[t].status,
                                                out_exp0[t].cause, out_exp0[t].ctx));
           end
+          if (op.req.page_req) begin
+            if (!op.resolved) fail($sformatf("page request tag %0d left unresolved", t));
+            if (op.status == XS_OK) n_page_ok++;
+            else n_page_fault++;
+          end
           if (op.resolved) n_resolved++;
           else begin
             n_lookup++;
@@ -733,6 +765,7 @@ module lgn_ctx_cache_tb #(
           out_last_op[t] = op;
           out_busy[t] = 0;
           if (op.req.pin) pin_busy = 0;
+          else if (op.req.page_req) page_req_busy = 0;
           else outstanding--;
         end
       end
@@ -805,6 +838,10 @@ module lgn_ctx_cache_tb #(
   // new stimulus after each rising edge
   task automatic drive();
     if (req_taken) req_valid_q = 0;
+    if (!req_valid_q && !page_req_busy && $urandom_range(0, 99) < page_req_rate) begin
+      req_valid_q = 1;
+      req_data_q  = random_request(0, 1);
+    end
     if (!req_valid_q && outstanding < MAX_OUTSTANDING && $urandom_range(0, 99) < req_rate) begin
       xreq_t r;
       r = random_request(0);
@@ -884,11 +921,14 @@ module lgn_ctx_cache_tb #(
     int saved_modify;
     int saved_pred;
     bit saved_pin;
+    int saved_page;
     saved_req = req_rate;
     saved_inval = inval_rate;
     saved_modify = modify_rate;
     saved_pred = pred_rate;
     saved_pin = allow_pin;
+    saved_page = page_req_rate;
+    page_req_rate = 0;
     req_rate = 0;
     inval_rate = 0;
     modify_rate = 0;
@@ -896,7 +936,7 @@ module lgn_ctx_cache_tb #(
     pred_rate = 0;
     for (int i = 0; i < max_cycles; i++) begin
       step();
-      if (outstanding == 0 && !pin_busy && !req_valid_q && !cmd_valid_q &&
+      if (outstanding == 0 && !pin_busy && !page_req_busy && !req_valid_q && !cmd_valid_q &&
           cmd_queue.size() == 0 && !busy)
         break;
     end
@@ -905,10 +945,12 @@ module lgn_ctx_cache_tb #(
     modify_rate = saved_modify;
     pred_rate = saved_pred;
     allow_pin = saved_pin;
+    page_req_rate = saved_page;
   endtask
 
   task automatic expect_idle(string where);
-    if (outstanding != 0 || pin_busy) fail($sformatf("%s: requests left unanswered", where));
+    if (outstanding != 0 || pin_busy || page_req_busy)
+      fail($sformatf("%s: requests left unanswered", where));
     if (busy) fail($sformatf("%s: busy_o with nothing to do", where));
     if (sync.ctx_stale) fail($sformatf("%s: ctx_stale with nothing parked", where));
   endtask
@@ -1538,6 +1580,97 @@ module lgn_ctx_cache_tb #(
     mem_latency_max = 20;
   endtask
 
+  // directed: page requests resolved by the context stage. A miss walks the directory and
+  // replays, a hit reads nothing, and every context that does not enable page requests answers
+  // with a fault. Last, a page request parks behind 16 port requests and a PIN.
+  task automatic page_request(int device, output pipe_op_t op);
+    xreq_t r;
+    r = random_request(0, 1);
+    r.req.did = dev_did[device];
+    r.req.pid = pid_pool[0];
+    single(r, op);
+    if (out_busy[tag_of(r)]) fail($sformatf("page request of device %0d never answered", device));
+  endtask
+
+  task automatic expect_page(pipe_op_t op, xlate_status_e status, fault_cause_e cause,
+                             string what);
+    if (!op.req.page_req || !op.resolved || op.status != status || op.cause != cause)
+      fail($sformatf("page request, %s: %s", what, describe(op.resolved, op.status, op.cause,
+                                                             op.ctx)));
+  endtask
+
+  task automatic test_page_requests();
+    pipe_op_t op;
+    xreq_t r;
+    cmd_op_t pin;
+    int reads_before;
+    int others;
+
+    write_context(1, 0, int'(MODE_NESTED), 0, -1, 2'b10, 1);
+    write_context(4, 0, int'(MODE_BYPASS), 0, -1, -1, 0);
+    write_context(5, 0, int'(MODE_FAULT_ALL), 0, -1, -1, 1);
+    start_directed_stream();
+    mem_ready_rate = 100;
+
+    dir_mode = DIR_OFF;
+    page_request(1, op);
+    expect_page(op, XS_FAULT, CAUSE_NONE, "directory OFF");
+    dir_mode = DIR_BARE;
+    page_request(1, op);
+    expect_page(op, XS_FAULT, CAUSE_NONE, "directory BARE");
+    dir_mode = DIR_TWO_LEVEL;
+
+    reads_before = dir_reads;
+    page_request(1, op);
+    expect_page(op, XS_OK, CAUSE_NONE, "miss on a context with PRE");
+    if (!op.ctx.pre) fail("page request passed without PRE in its context");
+    if (dir_reads == reads_before) fail("page request miss answered without a directory walk");
+
+    reads_before = dir_reads;
+    page_request(1, op);
+    expect_page(op, XS_OK, CAUSE_NONE, "hit on a context with PRE");
+    if (dir_reads != reads_before) fail("page request hit read the directory");
+
+    page_request(4, op);
+    expect_page(op, XS_FAULT, CAUSE_NONE, "PRE clear");
+    page_request(5, op);
+    expect_page(op, XS_FAULT, CAUSE_FAULT_ALL, "FAULT_ALL context");
+    page_request(6, op);
+    expect_page(op, XS_FAULT, CAUSE_CTX_INVALID, "invalid context");
+
+    // every credit of the central path parked, the page request last
+    send_cmd('{kind: COP_INVAL, inval: '{scope: INV_ALL, default: '0}, pin_req: '0});
+    drain(200);
+    others = (CTX_MB_DEPTH - 1 < MAX_OUTSTANDING + 1) ? CTX_MB_DEPTH - 1 : MAX_OUTSTANDING + 1;
+    mem_ready_rate = 0;
+    for (int k = 0; k < others && k < MAX_OUTSTANDING; k++) begin
+      offer(keyed_request(k % 4, pid_pool[0], k));
+    end
+    if (others > MAX_OUTSTANDING) begin
+      pin = '0;
+      pin.kind = COP_PIN;
+      pin.pin_req = random_request(1);
+      pin.pin_req.req.did = dev_did[3];
+      pin_busy = 1;
+      send_cmd(pin);
+      while (cmd_valid_q || cmd_queue.size() > 0) step();
+    end
+    r = random_request(0, 1);
+    r.req.did = dev_did[1];
+    r.req.pid = pid_pool[0];
+    offer(r);
+    repeat (3) step();
+    if ($countones(u_dut.mb_used) != others + 1)
+      fail($sformatf("%0d miss-buffer entries used with %0d requests parked",
+                     $countones(u_dut.mb_used), others + 1));
+    mem_ready_rate = 100;
+    wait_answered(r, "page request parked behind every credit");
+    op = out_last_op[tag_of(r)];
+    expect_page(op, XS_OK, CAUSE_NONE, "parked behind every credit");
+    drain(5000);
+    mem_ready_rate = 70;
+  endtask
+
   initial begin
     int phases;
     clear_model();
@@ -1570,6 +1703,8 @@ module lgn_ctx_cache_tb #(
     expect_idle("replay grant");
     test_storm_waits();
     expect_idle("storm waits");
+    test_page_requests();
+    expect_idle("page requests");
 
     // random traffic in phases of different pressure
     phases = 16;
@@ -1583,6 +1718,7 @@ module lgn_ctx_cache_tb #(
       pred_rate = $urandom_range(0, 30);
       device_span = (phase % 2 == 0) ? 6 : NUM_DEVICES;
       allow_pin = 1;
+      page_req_rate = $urandom_range(0, 10);
       for (int i = 0; i < 5000; i++) begin
         if (phase == 4 && i == 1500) do_reset();
         step();
@@ -1604,6 +1740,8 @@ module lgn_ctx_cache_tb #(
     end
     $display("replays %0d: back to back %0d, parked again %0d, entry taken by the next miss %0d",
              n_replays, n_replays_back_to_back, n_reparked, n_reused_after_replay);
+    $display("page requests: passed %0d, faulted %0d", n_page_ok, n_page_fault);
+    if (n_page_ok == 0 || n_page_fault == 0) fail("page requests not seen both passing and failing");
     if (n_lookup == 0) fail("no lookups");
     if (errors == 0) $display("PASS");
     else $error("FAIL %0d errors", errors);
