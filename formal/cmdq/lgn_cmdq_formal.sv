@@ -38,7 +38,9 @@ module lgn_cmdq_formal
     input logic                     tlb_stale_i,
     input logic                     ctx_stale_i,
     input logic                     ptw_stale_i,
+    input logic                     prq_stale_i,
     input logic     [NUM_PORTS-1:0] prev_epoch_empty_i,
+    input logic                     prgr_accept_i,
     input logic                     hold_i,
     input logic                     flush_req_i
 );
@@ -53,6 +55,7 @@ module lgn_cmdq_formal
   lgn_stream_if #(.T(marker_t)) marker_out ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp_in ();
   lgn_sync_status_if sync ();
+  lgn_prgr_if prgr_out ();
 
   logic flush_done;
   logic pending;
@@ -84,12 +87,14 @@ module lgn_cmdq_formal
   assign marker_out.ready = marker_ready_i;
   assign pin_rsp_in.valid = pin_valid_i;
   assign pin_rsp_in.data = pin_rsp_i;
+  assign prgr_out.accept = prgr_accept_i;
 
   assign sync.inval_done = inval_done_i;
   assign sync.inval_busy = inval_busy_i;
   assign sync.tlb_stale = tlb_stale_i;
   assign sync.ctx_stale = ctx_stale_i;
   assign sync.ptw_stale = ptw_stale_i;
+  assign sync.prq_stale = prq_stale_i;
   assign sync.prev_epoch_empty = prev_epoch_empty_i;
 
   lgn_cmdq u_dut (
@@ -101,6 +106,7 @@ module lgn_cmdq_formal
       .op_out      (op_out),
       .marker_out  (marker_out),
       .pin_rsp_in  (pin_rsp_in),
+      .prgr_out    (prgr_out),
       .sync        (sync),
       .hold_i      (hold_i),
       .flush_req_i (flush_req_i),
@@ -143,19 +149,22 @@ module lgn_cmdq_formal
   cmd_words_t kept_cmd;
   logic       kept_err;
   logic       kept_legal;
+  logic       kept_marked;
 
   always_ff @(posedge clk_i) begin
-    head_kept  <= rst_ni && u_dut.head_valid && !u_dut.retire && !u_dut.fetch_flush;
-    kept_cmd   <= u_dut.head_cmd;
-    kept_err   <= u_dut.head_fetch_err;
-    kept_legal <= u_dut.head_legal;
+    head_kept   <= rst_ni && u_dut.head_valid && !u_dut.retire && !u_dut.fetch_flush;
+    kept_cmd    <= u_dut.head_cmd;
+    kept_err    <= u_dut.head_fetch_err;
+    kept_legal  <= u_dut.head_legal;
+    kept_marked <= u_dut.head_marked;
   end
 
   assume property (@(posedge clk_i) !initialized || !head_kept ||
       (u_dut.head_valid && u_dut.head_cmd == kept_cmd && u_dut.head_fetch_err == kept_err &&
-       u_dut.head_legal == kept_legal));
+       u_dut.head_legal == kept_legal && u_dut.head_marked == kept_marked));
   assume property (@(posedge clk_i) !u_dut.ahead_valid ||
       (u_dut.ahead_en && u_dut.ahead_marker.kind == MARK_RESUME));
+  assume property (@(posedge clk_i) !u_dut.prgr_ahead_valid || u_dut.prgr_ahead_en);
 
   // what the buffer's proof assumes of the executor
   a_retire_head :
@@ -249,7 +258,7 @@ module lgn_cmdq_formal
   assign flip_taken = marker_out.valid && marker_ready_i && marker_out.data.kind == MARK_FLIP;
 
   assign step_inval = inval_open == '0 && !inval_busy_i && !op_out.valid;
-  assign step_stale = !tlb_stale_i && !ctx_stale_i && !ptw_stale_i;
+  assign step_stale = !tlb_stale_i && !ctx_stale_i && !ptw_stale_i && !prq_stale_i;
   assign step_epoch = since_flip >= 2'(FLIP_REPORT) && (&prev_epoch_empty_i);
   assign step_msi = msi_sent && wr_rsp_valid_i && !wr_rsp_err_i;
 
@@ -306,12 +315,12 @@ module lgn_cmdq_formal
 
   // one sync step in progress at a time, by the executor's state encoding; the ports' reports
   // may be seen before the executor stops waiting for them to settle
-  localparam logic [3:0] SYNC_INVAL = 4'd5;
-  localparam logic [3:0] SYNC_STALE = 4'd6;
-  localparam logic [3:0] SYNC_FLIP = 4'd7;
-  localparam logic [3:0] SYNC_SETTLE = 4'd8;
-  localparam logic [3:0] SYNC_EPOCH = 4'd9;
-  localparam logic [3:0] SYNC_MSI_WAIT = 4'd10;
+  localparam logic [3:0] SYNC_INVAL = X_SYNC_INVAL;
+  localparam logic [3:0] SYNC_STALE = X_SYNC_STALE;
+  localparam logic [3:0] SYNC_FLIP = X_SYNC_FLIP;
+  localparam logic [3:0] SYNC_SETTLE = X_SYNC_SETTLE;
+  localparam logic [3:0] SYNC_EPOCH = X_SYNC_EPOCH;
+  localparam logic [3:0] SYNC_MSI_WAIT = X_SYNC_MSI_WAIT;
 
   logic one_step;
 
@@ -336,6 +345,65 @@ module lgn_cmdq_formal
   a_ahead_served :
   assert property (@(posedge clk_i) !initialized || u_dut.exec_q < SYNC_INVAL ||
       !u_dut.ahead_valid || marker_out.valid || !u_dut.register_empty || u_dut.ahead_take);
+
+  // page responses: one valid cycle for every PRGR executed, and a refusal flagged in that cycle
+  logic prgr_loaded;
+
+  always_ff @(posedge clk_i) begin
+    prgr_loaded <= rst_ni && u_dut.prgr_load;
+  end
+
+  a_prgr_pulse :
+  assert property (@(posedge clk_i) !initialized || prgr_out.valid == prgr_loaded);
+
+  a_prgr_full :
+  assert property (@(posedge clk_i) !initialized ||
+      csr.prgr_full == (prgr_out.valid && !prgr_accept_i));
+
+  // a PRGR at the head is executed once, unless the look-ahead has already executed it
+  logic head_prgr;
+  logic head_prgr_sent;
+
+  assign head_prgr = u_dut.head_valid && u_dut.head_legal && !u_dut.head_fetch_err &&
+      u_dut.head_opcode == OP_PRGR;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || u_dut.retire || u_dut.fetch_flush) begin
+      head_prgr_sent <= 1'b0;
+    end else if (u_dut.prgr_start) begin
+      head_prgr_sent <= 1'b1;
+    end
+  end
+
+  a_prgr_head_once :
+  assert property (@(posedge clk_i) !initialized || !u_dut.prgr_start ||
+      (head_prgr && !u_dut.head_marked && !head_prgr_sent && !u_dut.prgr_ahead_take));
+
+  a_prgr_head_retire :
+  assert property (@(posedge clk_i) !initialized || !u_dut.retire || !head_prgr ||
+      (u_dut.head_marked ? !prgr_out.valid : head_prgr_sent));
+
+  a_prgr_head_data :
+  assert property (@(posedge clk_i) !initialized || !prgr_out.valid || !head_prgr_sent ||
+      prgr_out.data == cmd_prgr(
+      u_dut.head_cmd.dw0
+  ));
+
+  // an early PRGR only while the sync at the head is past its flip marker, with the look-ahead's
+  // command
+  prgr_t offered;
+
+  always_ff @(posedge clk_i) begin
+    offered <= u_dut.prgr_ahead;
+  end
+
+  a_prgr_early_flip :
+  assert property (@(posedge clk_i) !initialized || !u_dut.prgr_ahead_take ||
+      (sync_head && progress_q >= 3'd3 && !u_dut.err_q));
+
+  a_prgr_early_data :
+  assert property (@(posedge clk_i) !initialized || !prgr_out.valid || head_prgr_sent ||
+      prgr_out.data == offered);
 
   // a watched resume register write leaves behind at most the markers queued before it
   logic                   watching;

@@ -17,6 +17,9 @@ module lgn_cmdq_fetch_formal
     input logic retire_i,
     input logic ahead_en_i,
     input logic ahead_take_i,
+    input logic prgr_en_i,
+    input logic prgr_take_i,
+    input logic watch_i,
 
     // command reads
     input logic                  rd_ready_i,
@@ -60,6 +63,8 @@ module lgn_cmdq_fetch_formal
   logic                          head_marked;
   logic                          ahead_valid;
   marker_t                       ahead_marker;
+  logic                          prgr_valid;
+  prgr_t                         prgr;
   logic       [CMDQ_COUNT_W-1:0] count;
   logic                          reading;
 
@@ -85,6 +90,10 @@ module lgn_cmdq_fetch_formal
       .ahead_valid_o   (ahead_valid),
       .ahead_marker_o  (ahead_marker),
       .ahead_take_i    (ahead_take_i),
+      .prgr_en_i       (prgr_en_i),
+      .prgr_valid_o    (prgr_valid),
+      .prgr_o          (prgr),
+      .prgr_take_i     (prgr_take_i),
       .count_o         (count),
       .reading_o       (reading)
   );
@@ -222,21 +231,75 @@ module lgn_cmdq_fetch_formal
   cmd_words_t kept_cmd;
   logic       kept_err;
   logic       kept_legal;
+  logic       kept_marked;
 
   always_ff @(posedge clk_i) begin
-    head_kept  <= rst_ni && head_valid && !retire_i && !flush;
-    kept_cmd   <= head_cmd;
-    kept_err   <= head_fetch_err;
-    kept_legal <= head_legal;
+    head_kept   <= rst_ni && head_valid && !retire_i && !flush;
+    kept_cmd    <= head_cmd;
+    kept_err    <= head_fetch_err;
+    kept_legal  <= head_legal;
+    kept_marked <= head_marked;
   end
 
   a_head_stable :
   assert property (@(posedge clk_i) !initialized || !head_kept ||
       (head_valid && head_cmd == kept_cmd && head_fetch_err == kept_err &&
-       head_legal == kept_legal));
+       head_legal == kept_legal && head_marked == kept_marked));
 
   // look-ahead only while the executor asks for it
   a_ahead_enabled :
   assert property (@(posedge clk_i) !ahead_valid || (ahead_en_i && ahead_marker.kind == MARK_RESUME));
+
+  // an offered PRGR is one not yet executed among the eight after the head, and every slot before
+  // it holds a command read without error that is not a SYNC
+  logic [CMDQ_SLOT_W-1:0] offer_slot;
+  logic [CMDQ_SLOT_W-1:0] offer_distance;
+  logic                   offer_clear;
+
+  assign offer_slot = u_dut.prgr_slot;
+  assign offer_distance = offer_slot - head_q[CMDQ_SLOT_W-1:0];
+
+  always_comb begin
+    offer_clear = 1'b1;
+    for (int k = 1; k < RESUME_WINDOW; k++) begin
+      logic [CMDQ_SLOT_W-1:0] slot;
+      slot = head_q[CMDQ_SLOT_W-1:0] + CMDQ_SLOT_W'(k);
+      if (CMDQ_SLOT_W'(k) < offer_distance && (!u_dut.valid_q[slot] || u_dut.barrier_q[slot])) begin
+        offer_clear = 1'b0;
+      end
+    end
+  end
+
+  a_prgr_enabled :
+  assert property (@(posedge clk_i) !prgr_valid || prgr_en_i);
+
+  a_prgr_offer :
+  assert property (@(posedge clk_i) !initialized || !prgr_valid ||
+      (offer_distance >= 1 && offer_distance <= CMDQ_SLOT_W'(RESUME_WINDOW) &&
+       u_dut.valid_q[offer_slot] && u_dut.prgr_q[offer_slot] && !u_dut.marked_q[offer_slot] &&
+       offer_clear));
+
+  // a PRGR taken early is never offered again, and reads as executed when it reaches the head,
+  // until it retires there or the ring restarts
+  logic                   watching;
+  logic [CMDQ_SLOT_W-1:0] watched_slot;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || restart_i) begin
+      watching <= 1'b0;
+    end else if (!watching) begin
+      if (prgr_valid && prgr_take_i && watch_i) begin
+        watching <= 1'b1;
+        watched_slot <= offer_slot;
+      end
+    end else if (retire_i && !flush && head_q[CMDQ_SLOT_W-1:0] == watched_slot) begin
+      watching <= 1'b0;
+    end
+  end
+
+  a_prgr_once :
+  assert property (@(posedge clk_i) !initialized || !watching ||
+      (u_dut.marked_q[watched_slot] && !(prgr_valid && offer_slot == watched_slot) &&
+       (head_q[CMDQ_SLOT_W-1:0] != watched_slot || head_marked)));
 
 endmodule

@@ -11,6 +11,7 @@ module lgn_cmdq
            lgn_stream_if.source    op_out,
            lgn_stream_if.source    marker_out,
            lgn_flow_if.sink        pin_rsp_in,
+           lgn_prgr_if.cmdq        prgr_out,
            lgn_sync_status_if.cmdq sync,
     input  logic                   hold_i,
     input  logic                   flush_req_i,
@@ -18,20 +19,6 @@ module lgn_cmdq
     output logic                   pending_o,
     output logic                   busy_o
 );
-
-  typedef enum logic [3:0] {
-    X_IDLE,
-    X_INVAL,
-    X_PIN,
-    X_PIN_WAIT,
-    X_RESUME,
-    X_SYNC_INVAL,
-    X_SYNC_STALE,
-    X_SYNC_FLIP,
-    X_SYNC_SETTLE,
-    X_SYNC_EPOCH,
-    X_SYNC_MSI_WAIT
-  } exec_state_e;
 
   typedef enum logic [2:0] {
     F_IDLE,
@@ -90,6 +77,10 @@ module lgn_cmdq
   logic ahead_valid;
   marker_t ahead_marker;
   logic ahead_take;
+  logic prgr_ahead_en;
+  logic prgr_ahead_valid;
+  prgr_t prgr_ahead;
+  logic prgr_ahead_take;
   logic [CMDQ_COUNT_W-1:0] buffered;
   logic reading;
   logic fetch_flush;
@@ -120,6 +111,10 @@ module lgn_cmdq
       .ahead_valid_o   (ahead_valid),
       .ahead_marker_o  (ahead_marker),
       .ahead_take_i    (ahead_take),
+      .prgr_en_i       (prgr_ahead_en),
+      .prgr_valid_o    (prgr_ahead_valid),
+      .prgr_o          (prgr_ahead),
+      .prgr_take_i     (prgr_ahead_take),
       .count_o         (buffered),
       .reading_o       (reading)
   );
@@ -320,6 +315,36 @@ module lgn_cmdq
     mem_wr.req_strb[0] = msi_addr_q[2] ? 8'hF0 : 8'h0F;
   end
 
+  // page responses, in ring order or early behind a waiting sync
+  logic  prgr_valid_q;
+  prgr_t prgr_q;
+  logic  prgr_start;
+  logic  prgr_load;
+
+  assign prgr_start = (exec_q == X_IDLE) && run && head_valid && head_legal && !head_fetch_err &&
+      (head_opcode == OP_PRGR) && !head_marked;
+  assign prgr_ahead_en = (exec_q == X_SYNC_SETTLE) || (exec_q == X_SYNC_EPOCH) ||
+      (exec_q == X_SYNC_MSI_WAIT);
+  assign prgr_ahead_take = prgr_ahead_valid;
+  assign prgr_load = prgr_start || prgr_ahead_take;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prgr_valid_q <= 1'b0;
+    end else begin
+      prgr_valid_q <= prgr_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prgr_load) begin
+      prgr_q <= prgr_start ? cmd_prgr(head_cmd.dw0) : prgr_ahead;
+    end
+  end
+
+  assign prgr_out.valid = prgr_valid_q;
+  assign prgr_out.data  = prgr_q;
+
   // executor
   logic pin_answer;
   logic pin_again;
@@ -359,12 +384,15 @@ module lgn_cmdq
             raise_code = CQ_ERR_ILLEGAL;
           end else if (head_opcode == OP_RESUME && head_marked && !ahead_loaded) begin
             retire = 1'b1;
+          end else if (head_opcode == OP_PRGR && head_marked && !prgr_valid_q) begin
+            retire = 1'b1;
           end
         end
       end
       X_INVAL: retire = op_done;
       X_PIN_WAIT: retire = pin_answer && !pin_again;
       X_RESUME: retire = marker_done && (marker_source_q == M_HEAD);
+      X_PRGR: retire = 1'b1;
       X_SYNC_MSI_WAIT: begin
         if (mem_wr.rsp_valid && mem_wr.rsp_err) begin
           raise_err  = 1'b1;
@@ -391,6 +419,7 @@ module lgn_cmdq
             case (head_opcode)
               OP_PIN: exec_q <= X_PIN;
               OP_RESUME: exec_q <= (head_marked || ahead_loaded) ? X_IDLE : X_RESUME;
+              OP_PRGR: exec_q <= head_marked ? X_IDLE : X_PRGR;
               OP_SYNC: exec_q <= X_SYNC_INVAL;
               default: exec_q <= head_is_inval ? X_INVAL : X_IDLE;
             endcase
@@ -409,13 +438,14 @@ module lgn_cmdq
           end
         end
         X_RESUME: if (retire) exec_q <= X_IDLE;
+        X_PRGR: exec_q <= X_IDLE;
         X_SYNC_INVAL: begin
           if (inval_count_q == '0 && !sync.inval_busy && !op_valid_q) begin
             exec_q <= X_SYNC_STALE;
           end
         end
         X_SYNC_STALE: begin
-          if (!sync.tlb_stale && !sync.ctx_stale && !sync.ptw_stale) begin
+          if (!sync.tlb_stale && !sync.ctx_stale && !sync.ptw_stale && !sync.prq_stale) begin
             exec_q <= X_SYNC_FLIP;
           end
         end
@@ -514,10 +544,11 @@ module lgn_cmdq
   assign csr.pin_status = pin_status_q;
   assign csr.sync_irq = sync_done && sync_irq;
   assign csr.err_irq = raise_err;
+  assign csr.prgr_full = prgr_valid_q && !prgr_out.accept;
 
   // pending commands alone wake the unit through pending_o, so a held queue with commands left
   // reads as drained and the quiesce is denied instead of waiting forever
-  assign busy_o = !idle || reading || op_valid_q || marker_valid_q || msi_valid_q ||
+  assign busy_o = !idle || reading || op_valid_q || marker_valid_q || msi_valid_q || prgr_valid_q ||
       (register_count != '0) || (inval_count_q != '0) || (flush_q != F_IDLE) ||
       (csr.enable != enable_q) || restart_q || flush_done_q || (!csr.enable && buffered != '0);
 

@@ -37,7 +37,24 @@ module lgn_cmdq_chk
     input logic                        err,
     input logic                        hold,
     input logic                        enabled,
-    input logic                        idle
+    input logic                        idle,
+
+    input logic                   prgr_valid,
+    input logic                   prgr_accept,
+    input logic                   prgr_full,
+    input logic                   prgr_start,
+    input logic                   prgr_take,
+    input logic                   head_marked,
+    input logic                   sync_head,
+    input logic [CMDQ_SLOT_W-1:0] prgr_slot,
+    input logic [ CMDQ_SLOTS-1:0] slot_valid,
+    input logic [ CMDQ_SLOTS-1:0] slot_marked,
+    input logic [ CMDQ_SLOTS-1:0] slot_fetch_err,
+    input logic [ CMDQ_SLOTS-1:0] slot_legal,
+    input logic [ CMDQ_SLOTS-1:0] slot_prgr,
+    input logic [ CMDQ_SLOTS-1:0] slot_barrier,
+    input logic [           63:0] slot_dw0      [CMDQ_SLOTS],
+    input logic [           63:0] slot_dw1      [CMDQ_SLOTS]
 );
 
   // handshakes
@@ -125,5 +142,100 @@ module lgn_cmdq_chk
   a_halt_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err && idle |=> !retire)
   else $error("command retired while halted");
+
+  // page responses
+  a_prgr_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prgr_valid == $past(
+      prgr_start || prgr_take
+  ))
+  else $error("PRGR valid without one PRGR executed in the cycle before");
+
+  a_prgr_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prgr_full == (prgr_valid && !prgr_accept))
+  else $error("prgr_full differs from a refused PRGR");
+
+  a_prgr_head_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prgr_start |-> !head_marked && !prgr_take ##1 !prgr_start)
+  else $error("PRGR at the head executed again");
+
+  a_prgr_early_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prgr_take |-> !slot_marked[prgr_slot])
+  else $error("early PRGR executed again");
+
+  // flip marker of the sync at the head taken, until the sync retires or stops on an error
+  logic flipped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || retire || idle) begin
+      flipped_q <= 1'b0;
+    end else if (marker_valid && marker_ready && marker.kind == MARK_FLIP) begin
+      flipped_q <= 1'b1;
+    end
+  end
+
+  a_prgr_early_flip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prgr_take |-> sync_head && flipped_q)
+  else $error("early PRGR before the waiting sync took its flip marker");
+
+  // every slot from the head to an early PRGR was read without error and holds no SYNC
+  logic [CMDQ_SLOT_W-1:0] head_slot;
+  logic early_clear;
+
+  assign head_slot = head[CMDQ_SLOT_W-1:0];
+
+  always_comb begin
+    early_clear = 1'b1;
+    for (int k = 1; k <= RESUME_WINDOW; k++) begin
+      if (CMDQ_SLOT_W'(k) < CMDQ_SLOT_W'(prgr_slot - head_slot)) begin
+        if (!slot_valid[CMDQ_SLOT_W'(head_slot+k)] || slot_fetch_err[CMDQ_SLOT_W'(head_slot+k)] ||
+            slot_dw0[CMDQ_SLOT_W'(head_slot+k)][7:0] == OP_SYNC) begin
+          early_clear = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_prgr_early_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prgr_take |-> early_clear && (prgr_slot - head_slot) != '0 &&
+      (prgr_slot - head_slot) <= CMDQ_SLOT_W'(RESUME_WINDOW) && slot_valid[prgr_slot] &&
+      !slot_fetch_err[prgr_slot] && slot_dw0[prgr_slot][7:0] == OP_PRGR &&
+      cmd_legal(
+      slot_dw0[prgr_slot], slot_dw1[prgr_slot]
+  ))
+  else $error("early PRGR outside the window, behind a SYNC or not a legal PRGR");
+
+  // slot flags against the commands they were decoded from
+  logic flags_kept;
+
+  always_comb begin
+    flags_kept = 1'b1;
+    for (int slot = 0; slot < CMDQ_SLOTS; slot++) begin
+      if (slot_valid[slot] && (slot_legal[slot] != cmd_legal(
+              slot_dw0[slot], slot_dw1[slot]
+          ) || slot_prgr[slot] !=
+              (!slot_fetch_err[slot] && slot_legal[slot] && slot_dw0[slot][7:0] == OP_PRGR) ||
+              slot_barrier[slot] != (slot_fetch_err[slot] || slot_dw0[slot][7:0] == OP_SYNC))) begin
+        flags_kept = 1'b0;
+      end
+    end
+  end
+
+  a_slot_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flags_kept)
+  else $error("command buffer flags differ from the commands");
+
+  cp_prgr_early :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prgr_take);
+
+  cp_prgr_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) prgr_valid && !prgr_accept);
+
+  // reset clears every slot flag of the command buffer
+  a_slot_flags_reset :
+  assert property (@(posedge clk_i) !rst_ni |=> (slot_valid == '0) && (slot_marked == '0) &&
+      (slot_fetch_err == '0) && (slot_legal == '0) && (slot_prgr == '0) && (slot_barrier == '0))
+  else $error("command buffer slot flags not cleared by reset");
 
 endmodule

@@ -28,12 +28,19 @@ module lgn_cmdq_fetch
     output logic       head_marked_o,
 
     // resume look-ahead
-    input  logic                       ahead_en_i,
-    output logic                       ahead_valid_o,
-    output marker_t                    ahead_marker_o,
-    input  logic                       ahead_take_i,
-    output logic    [CMDQ_COUNT_W-1:0] count_o,
-    output logic                       reading_o
+    input  logic    ahead_en_i,
+    output logic    ahead_valid_o,
+    output marker_t ahead_marker_o,
+    input  logic    ahead_take_i,
+
+    // PRGR look-ahead
+    input  logic  prgr_en_i,
+    output logic  prgr_valid_o,
+    output prgr_t prgr_o,
+    input  logic  prgr_take_i,
+
+    output logic [CMDQ_COUNT_W-1:0] count_o,
+    output logic                    reading_o
 );
 
   // slot storage
@@ -43,6 +50,8 @@ module lgn_cmdq_fetch
   logic [CMDQ_SLOTS-1:0] fetch_err_q;
   logic [CMDQ_SLOTS-1:0] legal_q;
   logic [CMDQ_SLOTS-1:0] resume_q;
+  logic [CMDQ_SLOTS-1:0] prgr_q;
+  logic [CMDQ_SLOTS-1:0] barrier_q;
   logic [CMDQ_SLOTS-1:0] marked_q;
 
   logic [QUEUE_IDX_W-1:0] fetch_idx_q;
@@ -63,6 +72,22 @@ module lgn_cmdq_fetch
   logic [CMDQ_SLOT_W-1:0] ahead_offset;
   logic [CMDQ_SLOT_W-1:0] ahead_slot;
   logic ahead_found;
+  logic [CMDQ_SLOTS-1:0] prgr_candidate;
+  logic [CMDQ_SLOTS-1:0] prgr_rotated;
+  logic [CMDQ_SLOTS-1:0] barrier_rotated;
+  logic [CMDQ_SLOT_W-1:0] prgr_offset;
+  logic [CMDQ_SLOT_W-1:0] prgr_slot;
+  logic prgr_found;
+  logic found_q;
+  logic [CMDQ_SLOT_W-1:0] found_offset_q;
+  logic [CMDQ_SLOT_W-1:0] found_head_q;
+  logic [CMDQ_SLOT_W-1:0] found_slot;
+  logic offer_q;
+  logic [CMDQ_SLOT_W-1:0] offer_offset_q;
+  logic [CMDQ_SLOT_W-1:0] offer_head_q;
+  logic [CMDQ_SLOT_W-1:0] offer_slot_q;
+  prgr_t offer_prgr_q;
+
   assign head_slot = head_slot_i;
 
   // burst size: up to four commands, never past the tail, the ring end, a 4 KiB page or the buffer
@@ -196,6 +221,8 @@ module lgn_cmdq_fetch
       fetch_err_q <= '0;
       legal_q <= '0;
       resume_q <= '0;
+      prgr_q <= '0;
+      barrier_q <= '0;
       marked_q <= '0;
       fetch_idx_q <= '0;
       count_q <= '0;
@@ -212,6 +239,10 @@ module lgn_cmdq_fetch
           resume_q[fill_slot_q] <= !beat_err && (beat_dw0[7:0] == OP_RESUME) && cmd_legal(
               beat_dw0, mem_rd.rsp_data
           );
+          prgr_q[fill_slot_q] <= !beat_err && (beat_dw0[7:0] == OP_PRGR) && cmd_legal(
+              beat_dw0, mem_rd.rsp_data
+          );
+          barrier_q[fill_slot_q] <= beat_err || (beat_dw0[7:0] == OP_SYNC);
         end
         if (retire_i) begin
           valid_q[head_slot] <= 1'b0;
@@ -228,6 +259,10 @@ module lgn_cmdq_fetch
       end else begin
         if (ahead_take_i && ahead_valid_o) begin
           marked_q[ahead_slot] <= 1'b1;
+        end
+        // an offer names this cycle's search result, so the registered slot is the one taken
+        if (prgr_take_i && prgr_valid_o) begin
+          marked_q[offer_slot_q] <= 1'b1;
         end
         if (retire_i && !flush_i) begin
           marked_q[head_slot] <= 1'b0;
@@ -262,6 +297,62 @@ module lgn_cmdq_fetch
   assign ahead_slot = head_slot + ahead_offset;
   assign ahead_valid_o = ahead_en_i && ahead_found;
   assign ahead_marker_o = cmd_resume(dw0_q[ahead_slot]);
+
+  // first unexecuted PRGR among the eight slots after the head, with no SYNC before it
+  assign prgr_candidate = valid_q & prgr_q & ~marked_q;
+  assign prgr_rotated = (prgr_candidate >> head_slot) |
+      (prgr_candidate << (CMDQ_SLOTS - 32'(head_slot)));
+
+  // A slot with a read error may hold a SYNC, so it stops the search as a SYNC does. Any other
+  // illegal command does not, because the queue halts on it only when the head gets there.
+  assign barrier_rotated = ((valid_q & barrier_q) >> head_slot) |
+      ((valid_q & barrier_q) << (CMDQ_SLOTS - 32'(head_slot)));
+
+  always_comb begin
+    logic blocked;
+    blocked = 1'b0;
+    prgr_found = 1'b0;
+    prgr_offset = '0;
+    for (int k = 1; k <= RESUME_WINDOW; k++) begin
+      if (prgr_rotated[k] && !blocked && !prgr_found) begin
+        prgr_found  = 1'b1;
+        prgr_offset = CMDQ_SLOT_W'(k);
+      end
+      blocked = blocked || barrier_rotated[k];
+    end
+  end
+
+  assign prgr_slot = head_slot + prgr_offset;
+
+  // The search result is registered, the slot's command is read and decoded from that register
+  // in the next cycle and registered again, and the PRGR is offered only while this cycle's search
+  // still finds the same slot. A PRGR is offered two cycles after the search first finds it, and
+  // neither the search nor the offer shares a cycle with the command's read.
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      found_q <= 1'b0;
+      offer_q <= 1'b0;
+    end else begin
+      found_q <= prgr_found;
+      offer_q <= found_q;
+    end
+  end
+
+  assign found_slot = found_head_q + found_offset_q;
+
+  always_ff @(posedge clk_i) begin
+    found_offset_q <= prgr_offset;
+    found_head_q   <= head_slot;
+    offer_offset_q <= found_offset_q;
+    offer_head_q   <= found_head_q;
+    offer_slot_q   <= found_slot;
+    offer_prgr_q   <= cmd_prgr(dw0_q[found_slot]);
+  end
+
+  assign prgr_valid_o = prgr_en_i && prgr_found && offer_q && (prgr_offset == offer_offset_q) &&
+      (head_slot == offer_head_q);
+  assign prgr_o = offer_prgr_q;
 
   assign count_o = count_q;
   assign reading_o = reading_q;

@@ -31,6 +31,7 @@ bind lgn_cmdq lgn_cmdq_formal_chk u_formal_chk (
     .tlb_stale       (sync.tlb_stale),
     .ctx_stale       (sync.ctx_stale),
     .ptw_stale       (sync.ptw_stale),
+    .prq_stale       (sync.prq_stale),
     .prev_epoch_empty(sync.prev_epoch_empty),
     .marker_valid    (marker_out.valid),
     .marker_ready    (marker_out.ready),

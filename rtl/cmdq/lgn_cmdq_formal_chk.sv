@@ -40,6 +40,7 @@ module lgn_cmdq_formal_chk
     input logic                         tlb_stale,
     input logic                         ctx_stale,
     input logic                         ptw_stale,
+    input logic                         prq_stale,
     input logic         [NUM_PORTS-1:0] prev_epoch_empty,
     input logic                         marker_valid,
     input logic                         marker_ready,
@@ -68,12 +69,12 @@ module lgn_cmdq_formal_chk
 );
 
   // executor states of a sync
-  localparam logic [3:0] SYNC_INVAL = 4'd5;
-  localparam logic [3:0] SYNC_STALE = 4'd6;
-  localparam logic [3:0] SYNC_FLIP = 4'd7;
-  localparam logic [3:0] SYNC_SETTLE = 4'd8;
-  localparam logic [3:0] SYNC_EPOCH = 4'd9;
-  localparam logic [3:0] SYNC_MSI_WAIT = 4'd10;
+  localparam logic [3:0] SYNC_INVAL = X_SYNC_INVAL;
+  localparam logic [3:0] SYNC_STALE = X_SYNC_STALE;
+  localparam logic [3:0] SYNC_FLIP = X_SYNC_FLIP;
+  localparam logic [3:0] SYNC_SETTLE = X_SYNC_SETTLE;
+  localparam logic [3:0] SYNC_EPOCH = X_SYNC_EPOCH;
+  localparam logic [3:0] SYNC_MSI_WAIT = X_SYNC_MSI_WAIT;
 
   // cycles from the flip marker handshake until a port's report covers the new epoch
   localparam int unsigned FLIP_REPORT = 2;
@@ -236,7 +237,7 @@ module lgn_cmdq_formal_chk
   assign flip_taken = marker_valid && marker_ready && marker.kind == MARK_FLIP;
 
   assign step_inval = inval_open == 0 && !inval_busy && !op_valid;
-  assign step_stale = !tlb_stale && !ctx_stale && !ptw_stale;
+  assign step_stale = !tlb_stale && !ctx_stale && !ptw_stale && !prq_stale;
   assign step_epoch = since_flip >= FLIP_REPORT && (&prev_epoch_empty);
   assign step_msi = msi_sent && wr_rsp_valid && !wr_rsp_err;
 

@@ -19,6 +19,29 @@ package lgn_cmdq_pkg;
   localparam int unsigned CMD_FLAG1 = 9;
   localparam int unsigned CMD_TAG_LSB = 16;
 
+  // PRGR fields
+  localparam int unsigned PRGR_PORT_LSB = 8;
+  localparam int unsigned PRGR_PID_VALID = 10;
+  localparam int unsigned PRGR_CODE_LSB = 12;
+  localparam int unsigned PRGR_DID_LSB = 16;
+  localparam int unsigned PRGR_PID_LSB = 32;
+  localparam int unsigned PRGR_GROUP_LSB = 52;
+
+  typedef enum logic [3:0] {
+    X_IDLE,
+    X_INVAL,
+    X_PIN,
+    X_PIN_WAIT,
+    X_RESUME,
+    X_PRGR,
+    X_SYNC_INVAL,
+    X_SYNC_STALE,
+    X_SYNC_FLIP,
+    X_SYNC_SETTLE,
+    X_SYNC_EPOCH,
+    X_SYNC_MSI_WAIT
+  } exec_state_e;
+
   typedef struct packed {
     logic [63:0] dw1;
     logic [63:0] dw0;
@@ -41,6 +64,7 @@ package lgn_cmdq_pkg;
       OP_PIN:        return 64'h000F_FFFF_FFFF_03FF;
       OP_RESUME:     return 64'h0000_0000_003F_01FF;
       OP_SYNC:       return 64'hFFFF_FFFF_0000_03FF;
+      OP_PRGR:       return 64'h1FFF_FFFF_FFFF_F7FF;
       default:       return 64'h0;
     endcase
   endfunction
@@ -54,12 +78,17 @@ package lgn_cmdq_pkg;
   endfunction
 
   function automatic logic opcode_known(input logic [7:0] opcode);
-    return (opcode >= OP_INVAL_VA) && (opcode <= OP_SYNC);
+    return (opcode >= OP_INVAL_VA) && (opcode <= OP_PRGR);
+  endfunction
+
+  function automatic logic prgr_code_known(input logic [PRG_CODE_W-1:0] code);
+    return (code == PRG_SUCCESS) || (code == PRG_INVALID) || (code == PRG_FAILURE);
   endfunction
 
   function automatic logic cmd_legal(input logic [63:0] dw0, input logic [63:0] dw1);
     return opcode_known(dw0[7:0]) && ((dw0 & ~dw0_allowed(dw0[7:0])) == '0) &&
-        ((dw1 & ~dw1_allowed(dw0[7:0])) == '0);
+        ((dw1 & ~dw1_allowed(dw0[7:0])) == '0) &&
+        ((dw0[7:0] != OP_PRGR) || prgr_code_known(dw0[PRGR_CODE_LSB+:PRG_CODE_W]));
   endfunction
 
   function automatic inval_t cmd_inval(input cmd_words_t cmd);
@@ -118,6 +147,17 @@ package lgn_cmdq_pkg;
     pin.req.vpn = cmd.dw1[63:PAGE_W];
     pin.req.access.write = cmd.dw0[CMD_FLAG0];
     return pin;
+  endfunction
+
+  function automatic prgr_t cmd_prgr(input logic [63:0] dw0);
+    prgr_t prgr;
+    prgr.port = dw0[PRGR_PORT_LSB+:PORT_W];
+    prgr.rsp.did = dw0[PRGR_DID_LSB+:DID_W];
+    prgr.rsp.pid_valid = dw0[PRGR_PID_VALID];
+    prgr.rsp.pid = dw0[PRGR_PID_VALID] ? dw0[PRGR_PID_LSB+:PID_W] : '0;
+    prgr.rsp.group = dw0[PRGR_GROUP_LSB+:PRG_INDEX_W];
+    prgr.rsp.code = dw0[PRGR_CODE_LSB+:PRG_CODE_W];
+    return prgr;
   endfunction
 
 endpackage

@@ -18,6 +18,7 @@ module lgn_cmdq_tb;
   lgn_stream_if #(.T(marker_t)) marker ();
   lgn_flow_if #(.T(pin_rsp_t)) pin ();
   lgn_sync_status_if sync ();
+  lgn_prgr_if prgr ();
   logic hold;
   logic flush_req;
   logic flush_done;
@@ -48,6 +49,7 @@ module lgn_cmdq_tb;
       .op_out      (op),
       .marker_out  (marker),
       .pin_rsp_in  (pin),
+      .prgr_out    (prgr),
       .sync        (sync),
       .hold_i      (hold),
       .flush_req_i (flush_req),
@@ -76,6 +78,8 @@ module lgn_cmdq_tb;
   int   illegal_pct = 3;
   int   poison_pct = 2;
   int   register_pct = 0;
+  int   accept_pct = 70;
+  int   pattern_pct = 33;
   logic software_on = 1'b0;
 
   // commands and what the testbench knows of each
@@ -94,6 +98,9 @@ module lgn_cmdq_tb;
     logic blocked;
     logic [5:0] blocker_tag;
     logic register_block;
+    logic prgr_blocked;
+    logic [11:0] prgr_blocker;
+    logic behind_second_sync;
   } meta_t;
 
   meta_t ring[int unsigned];
@@ -150,6 +157,12 @@ module lgn_cmdq_tb;
         w.dw0[63:32] = $urandom;
         w.dw1 = {$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFC;
       end
+      OP_PRGR: begin
+        logic [3:0] codes[3] = '{4'd0, 4'd1, 4'd15};
+        w.dw0[10:8]  = $urandom;
+        w.dw0[15:12] = codes[$urandom_range(0, 2)];
+        w.dw0[60:16] = {13'($urandom), $urandom};
+      end
       default: ;
     endcase
     return w;
@@ -174,6 +187,9 @@ module lgn_cmdq_tb;
     m.blocked = 1'b0;
     m.blocker_tag = '0;
     m.register_block = 1'b0;
+    m.prgr_blocked = 1'b0;
+    m.prgr_blocker = '0;
+    m.behind_second_sync = 1'b0;
     return m;
   endfunction
 
@@ -182,21 +198,32 @@ module lgn_cmdq_tb;
     int unsigned kind;
     meta_t m;
     roll = $urandom_range(0, 99);
-    if (roll < 45) kind = $urandom_range(OP_INVAL_VA, OP_INVAL_ALL);
-    else if (roll < 58) kind = OP_PIN;
-    else if (roll < 78) kind = OP_RESUME;
+    if (roll < 42) kind = $urandom_range(OP_INVAL_VA, OP_INVAL_ALL);
+    else if (roll < 54) kind = OP_PIN;
+    else if (roll < 70) kind = OP_RESUME;
+    else if (roll < 80) kind = OP_PRGR;
     else kind = OP_SYNC;
     m = make_meta(make_command(kind));
     if ($urandom_range(0, 99) < illegal_pct) begin
       m.illegal = 1'b1;
       if ($urandom_range(0, 1)) begin
-        m.words.dw0[7:0] = ($urandom_range(0, 1)) ? 8'h00 : 8'($urandom_range(10, 255));
+        m.words.dw0[7:0] = ($urandom_range(0, 1)) ? 8'h00 : 8'($urandom_range(11, 255));
       end else begin
         // a reserved bit of the command set
         case (kind)
           OP_SYNC: m.words.dw1[$urandom_range(48, 63)] = 1'b1;
           OP_RESUME: m.words.dw0[$urandom_range(22, 63)] = 1'b1;
           OP_PIN: m.words.dw0[$urandom_range(10, 15)] = 1'b1;
+          OP_PRGR: begin
+            case ($urandom_range(
+                0, 3
+            ))
+              0: m.words.dw0[11] = 1'b1;
+              1: m.words.dw0[$urandom_range(61, 63)] = 1'b1;
+              2: m.words.dw1[$urandom_range(0, 63)] = 1'b1;
+              default: m.words.dw0[15:12] = 4'($urandom_range(2, 14));
+            endcase
+          end
           OP_INVAL_VA, OP_INVAL_GPA: m.words.dw1[$urandom_range(0, 11)] = 1'b1;
           default: m.words.dw0[$urandom_range(52, 63)] = 1'b1;
         endcase
@@ -224,29 +251,69 @@ module lgn_cmdq_tb;
       burst = $urandom_range(1, 4);
       for (int n = 0; n < burst && ring_room() > 0; n++) begin
         m = random_meta();
-        // a sync that waits on a resume within its look-ahead window
+        // a sync that waits on a resume, a PRGR or both within its look-ahead window, or a PRGR
+        // behind a second sync
         if (!m.illegal && m.words.dw0[7:0] == OP_SYNC && ring_room() >= 10 && $urandom_range(
-                0, 3
-            ) == 0) begin
+                0, 99
+            ) < pattern_pct) begin
+          int unsigned pattern;
           int unsigned fillers;
+          int unsigned second_at;
           meta_t resume;
-          fillers = $urandom_range(0, LOOKAHEAD - 1);
+          meta_t response;
+          meta_t second;
+          logic resume_first;
+          logic [11:0] sync_at;
+          pattern = $urandom_range(0, 3);
+          fillers =
+              $urandom_range(0, (pattern == 0 || pattern == 1) ? LOOKAHEAD - 1 : LOOKAHEAD - 2);
+          second_at = $urandom_range(0, fillers);
+          resume_first = $urandom_range(0, 1);
           resume = make_meta(make_command(OP_RESUME));
           resume.words.dw0[21:16] = {2'd2, 4'(blocker_count)};
           blocker_count++;
-          m.blocked = 1'b1;
+          response = make_meta(make_command(OP_PRGR));
+          second = make_meta(make_command(OP_SYNC));
+          m.blocked = (pattern == 0 || pattern == 2);
           m.blocker_tag = resume.words.dw0[21:16];
+          m.prgr_blocked = (pattern == 1 || pattern == 2);
+          sync_at = tail_sw;
           ring[tail_sw] = m;
           tail_sw = next(tail_sw);
           for (int f = 0; f < fillers; f++) begin
             meta_t filler;
+            if (pattern == 3 && f == second_at) begin
+              ring[tail_sw] = second;
+              tail_sw = next(tail_sw);
+              written++;
+            end
             do filler = random_meta(); while (filler.words.dw0[7:0] == OP_SYNC || filler.poison);
             ring[tail_sw] = filler;
             tail_sw = next(tail_sw);
           end
-          ring[tail_sw] = resume;
-          tail_sw = next(tail_sw);
-          written += fillers + 2;
+          if (pattern == 3 && second_at == fillers) begin
+            ring[tail_sw] = second;
+            tail_sw = next(tail_sw);
+            written++;
+          end
+          if (m.blocked && (resume_first || !m.prgr_blocked)) begin
+            ring[tail_sw] = resume;
+            tail_sw = next(tail_sw);
+            written++;
+          end
+          if (m.prgr_blocked || pattern == 3) begin
+            response.behind_second_sync = (pattern == 3);
+            ring[tail_sw] = response;
+            ring[sync_at].prgr_blocker = tail_sw;
+            tail_sw = next(tail_sw);
+            written++;
+          end
+          if (m.blocked && !resume_first && m.prgr_blocked) begin
+            ring[tail_sw] = resume;
+            tail_sw = next(tail_sw);
+            written++;
+          end
+          written += fillers + 1;
           sync_blocked_count++;
         end else begin
           if (!m.illegal && m.words.dw0[7:0] == OP_SYNC && $urandom_range(0, 99) < register_pct)
@@ -318,7 +385,7 @@ module lgn_cmdq_tb;
 
   // central path: invalidations finish one by one, stale flags follow them, pins are answered
   int unsigned inval_due[$];
-  int unsigned stale_until[3];
+  int unsigned stale_until[4];
   int unsigned pin_due;
   pin_rsp_t pin_answer;
   int unsigned inval_outstanding;
@@ -340,6 +407,12 @@ module lgn_cmdq_tb;
     sync.tlb_stale  <= cycle < stale_until[0];
     sync.ctx_stale  <= cycle < stale_until[1];
     sync.ptw_stale  <= cycle < stale_until[2];
+    sync.prq_stale  <= cycle < stale_until[3];
+  end
+
+  // page-request unit: takes a PRGR when its port's buffer has room
+  always @(negedge clk) begin
+    prgr.accept <= $urandom_range(0, 99) < accept_pct;
   end
 
   // ports: after a flip each port drains its previous epoch
@@ -388,6 +461,7 @@ module lgn_cmdq_tb;
   pin_status_e pin_expect;
   logic resume_done;
   logic early[int unsigned];
+  logic prgr_done[int unsigned];
   logic flip_seen;
   logic msi_acked;
   logic msi_outstanding;
@@ -408,6 +482,13 @@ module lgn_cmdq_tb;
   int unsigned count_invals = 0;
   int unsigned count_errors = 0;
   int unsigned count_resumes = 0;
+  int unsigned count_prgr_order = 0;
+  int unsigned count_prgr_early = 0;
+  int unsigned count_prgr_refused = 0;
+  int unsigned count_prgr_illegal = 0;
+  int unsigned count_prgr_blocked = 0;
+  int unsigned count_prgr_both = 0;
+  int unsigned count_prgr_second = 0;
 
   function automatic logic words_are(input int unsigned index, input int unsigned opcode);
     return ring.exists(index) && !ring[index].illegal && ring[index].words.dw0[7:0] == opcode;
@@ -485,11 +566,12 @@ module lgn_cmdq_tb;
     window_valid = 1'b0;
     window_base = '0;
     early.delete();
+    prgr_done.delete();
     blocker_seen.delete();
     model_clear_command();
     err_seen = 1'b0;
     inval_due.delete();
-    for (int i = 0; i < 3; i++) stale_until[i] = 0;
+    for (int i = 0; i < 4; i++) stale_until[i] = 0;
     pin_due = NEVER;
     inval_outstanding = 0;
     flip_cycle = NEVER - 4;
@@ -535,6 +617,7 @@ module lgn_cmdq_tb;
         head_m = '0;
         window_valid = 1'b0;
         early.delete();
+        prgr_done.delete();
         model_clear_command();
       end
 
@@ -553,8 +636,14 @@ module lgn_cmdq_tb;
             if (!resume_done && !early.exists(head_m)) fail("RESUME retired without its marker");
             if (resume_done && early.exists(head_m)) fail("RESUME executed twice");
           end
+          OP_PRGR: begin
+            if (!prgr_done.exists(head_m)) fail("PRGR retired without its response");
+            if (cur.behind_second_sync) count_prgr_second++;
+          end
           OP_SYNC: begin
             if (!flip_seen) fail("SYNC retired without a flip");
+            if (cur.prgr_blocked) count_prgr_blocked++;
+            if (cur.prgr_blocked && cur.blocked) count_prgr_both++;
             for (int p = 0; p < NUM_PORTS; p++) begin
               if (cycle <= drain_until[p])
                 fail($sformatf("SYNC retired before port %0d drained", p));
@@ -570,6 +659,7 @@ module lgn_cmdq_tb;
           default: if (!issued_inval) fail("invalidation retired without its operation");
         endcase
         early.delete(head_m);
+        prgr_done.delete(head_m);
         head_m = next(head_m);
         model_clear_command();
         if (hold && hold_cycles > 1) retires_in_hold++;
@@ -620,7 +710,7 @@ module lgn_cmdq_tb;
           done = cycle + $urandom_range(1, 16);
           inval_due.push_back(done);
           inval_outstanding++;
-          for (int i = 0; i < 3; i++) begin
+          for (int i = 0; i < 4; i++) begin
             int unsigned stale_end;
             stale_end = done + $urandom_range(0, 12);
             if (stale_end > stale_until[i] && $urandom_range(0, 1)) stale_until[i] = stale_end;
@@ -642,12 +732,14 @@ module lgn_cmdq_tb;
           if (!head_is_sync || csr.err) fail("flip marker without a sync at the head");
           if (flip_seen) fail("second flip marker for one sync attempt");
           if (inval_outstanding != 0 || sync.inval_busy) fail("flip before invalidations finished");
-          if (sync.tlb_stale || sync.ctx_stale || sync.ptw_stale) fail("flip with stale requests");
+          if (sync.tlb_stale || sync.ctx_stale || sync.ptw_stale || sync.prq_stale)
+            fail("flip with stale requests");
           flip_seen  = 1'b1;
           flip_cycle = cycle;
           for (int p = 0; p < NUM_PORTS; p++) drain_until[p] = cycle + 2 + $urandom_range(0, 30);
           register_seen = !cur.register_block;
           if (cur.blocked && !blocker_seen.exists(cur.blocker_tag)) drain_until[2] = NEVER;
+          if (cur.prgr_blocked && !prgr_done.exists(cur.prgr_blocker)) drain_until[1] = NEVER;
           if (cur.register_block) begin
             drain_until[3] = NEVER;
             register_due   = cycle + $urandom_range(5, 40);
@@ -737,6 +829,55 @@ module lgn_cmdq_tb;
         end
       end
 
+      // page responses: the PRGR at the head, or the first one not yet executed in the window of
+      // a sync that has sent its flip, with no other SYNC or unreadable command before it
+      if (csr.prgr_full !== (prgr.valid && !prgr.accept))
+        fail($sformatf(
+             "prgr_full %0b with valid %0b accept %0b", csr.prgr_full, prgr.valid, prgr.accept));
+      if (prgr.valid) begin
+        int found;
+        found = -1;
+        if (words_are(head_m, OP_PRGR) && !cur.poison && !prgr_done.exists(head_m)) begin
+          found = int'(head_m);
+        end else if (window_valid && (!head_is_sync || flip_seen)) begin
+          for (int k = 1; k <= LOOKAHEAD; k++) begin
+            logic [11:0] index;
+            index = (window_base + 12'(k)) & mask();
+            if (!in_window(index) || ring[index].poison || ring[index].words.dw0[7:0] == OP_SYNC)
+              break;
+            if (words_are(index, OP_PRGR) && !prgr_done.exists(index)) begin
+              found = int'(index);
+              break;
+            end
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf(
+               "page response %p not expected (head %0d, window %0b base %0d, flip %0b)",
+               prgr.data,
+               head_m,
+               window_valid,
+               window_base,
+               flip_seen
+               ));
+        end else begin
+          words_t w;
+          w = ring[found].words;
+          if (prgr.data.port !== w.dw0[9:8] || prgr.data.rsp.did !== w.dw0[31:16] ||
+              prgr.data.rsp.pid_valid !== w.dw0[10] ||
+              prgr.data.rsp.pid !== (w.dw0[10] ? w.dw0[51:32] : 20'd0) ||
+              prgr.data.rsp.group !== w.dw0[60:52] || prgr.data.rsp.code !== w.dw0[15:12])
+            fail($sformatf("page response %p for command %h", prgr.data, w));
+          prgr_done[found] = 1'b1;
+          if (found == int'(head_m)) count_prgr_order++;
+          else count_prgr_early++;
+          if (!prgr.accept) count_prgr_refused++;
+          if (window_valid && ring[window_base].prgr_blocked &&
+              ring[window_base].prgr_blocker == 12'(found) && flip_seen)
+            drain_until[1] = cycle + $urandom_range(0, 5);
+        end
+      end
+
       // sync writes
       if (wr.req_valid && wr.req_ready) begin
         write_t item;
@@ -797,6 +938,7 @@ module lgn_cmdq_tb;
         code = cur.illegal ? CQ_ERR_ILLEGAL : cur.poison ? CQ_ERR_FETCH : CQ_ERR_MSI;
         if (csr.err_code !== code)
           fail($sformatf("error code %0d at head %0d, expected %0d", csr.err_code, head_m, code));
+        if (cur.illegal && cur.words.dw0[7:0] == OP_PRGR) count_prgr_illegal++;
         if (err_pulse_at != cycle - 1) fail("no error interrupt pulse with the error");
         if (code == CQ_ERR_MSI && (!head_is_sync || msi_acked))
           fail("MSI error without a failed write");
@@ -880,11 +1022,18 @@ module lgn_cmdq_tb;
 
   // phases
   task automatic start_ring(input int unsigned size, input logic [PA_W-1:0] ring_base);
+    logic saved_enable;
     @(negedge clk);
     csr.enable  = 1'b0;
     software_on = 1'b0;
     wait (!csr.busy && !csr.err);
-    @(negedge clk);
+
+    // The ring checker compares with the last edge of the gated clock, which can be the edge
+    // before the queue went idle, so the clock runs two more cycles before the ring moves.
+    saved_enable = extra_enable;
+    extra_enable = 1'b1;
+    repeat (2) @(negedge clk);
+    extra_enable = saved_enable;
     size_log2 = size;
     base = ring_base;
     tail_sw = '0;
@@ -977,6 +1126,24 @@ module lgn_cmdq_tb;
       drain_ring(40000);
     end
 
+    // syncs that wait on PRGRs and resumes, with the response buffers often full
+    start_ring(6, 48'h0000_4000_0000);
+    op_ready_pct = 100;
+    marker_ready_pct = 100;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    rd_latency = 4;
+    write_pct = 2;
+    register_pct = 0;
+    hold_pct = 0;
+    extra_enable = 1'b0;
+    pattern_pct = 100;
+    accept_pct = 30;
+    repeat (16000) @(negedge clk);
+    drain_ring(40000);
+    pattern_pct = 33;
+    accept_pct  = 70;
+
     // disable in the middle of traffic: the command in execution finishes, the rest waits
     start_ring(5, 48'h0000_2000_0000);
     register_pct = 0;
@@ -1009,8 +1176,14 @@ module lgn_cmdq_tb;
         "cmdq: %0d commands written, %0d invalidations, %0d pins, %0d syncs (%0d blocked), %0d resumes (%0d early), %0d errors, %0d flushes",
         written, count_invals, count_pins, count_syncs, sync_blocked_count, count_resumes,
         count_early, count_errors, flushes_done);
+    $display(
+        "cmdq: PRGR %0d in order, %0d early, %0d refused, %0d illegal, %0d syncs waiting on a PRGR (%0d also on a resume), %0d behind a second sync",
+        count_prgr_order, count_prgr_early, count_prgr_refused, count_prgr_illegal,
+        count_prgr_blocked, count_prgr_both, count_prgr_second);
     if (count_early < 10 || count_errors < 5 || count_pins < 20 || count_syncs < 20 ||
-        flushes_done < 2)
+        flushes_done < 2 || count_prgr_order < 20 || count_prgr_early < 10 ||
+        count_prgr_refused < 10 || count_prgr_illegal < 2 || count_prgr_blocked < 20 ||
+        count_prgr_both < 5 || count_prgr_second < 10)
       fail("too little traffic of some kind");
     if (errors == 0) $display("PASS");
     else begin

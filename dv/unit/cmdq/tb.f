@@ -13,6 +13,7 @@ rtl/if/lgn_fq_csr_if.sv
 rtl/if/lgn_cfg_if.sv
 rtl/if/lgn_perf_if.sv
 rtl/if/lgn_sync_status_if.sv
+rtl/if/lgn_prgr_if.sv
 rtl/if/lgn_wc_if.sv
 rtl/common/lgn_sram_sp.sv
 rtl/common/lgn_clock_gate.sv
