@@ -100,6 +100,7 @@ module lgn_ptw
     head_waiter.ctx_stall = head.ctx.stall;
     head_waiter.ctx_suppress = head.ctx.suppress;
     head_waiter.ctx_pide = head.ctx.pide;
+    head_waiter.ctx_pre = head.ctx.pre;
   end
 
   always_comb begin

@@ -49,6 +49,7 @@ package lgn_ptw_pkg;
     logic  ctx_stall;
     logic  ctx_suppress;
     logic  ctx_pide;
+    logic  ctx_pre;
   } waiter_t;
 
   // walk key and context

@@ -81,6 +81,7 @@ module lgn_ptw_respond
           ctx_stall: waiter_i.ctx_stall,
           ctx_suppress: waiter_i.ctx_suppress,
           ctx_pide: waiter_i.ctx_pide,
+          ctx_pre: waiter_i.ctx_pre,
           pin_done: 1'b0,
           inval: inval_t'('0)
       };

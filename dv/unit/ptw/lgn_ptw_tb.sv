@@ -170,6 +170,7 @@ module lgn_ptw_tb #(
     ctx.stall = vmid[0];
     ctx.suppress = vmid[1];
     ctx.pide = asid[0];
+    ctx.pre = asid[1];
     if (mode != MODE_S1) ctx.s2_root = alloc_pages(4, 4);
     if (mode != MODE_S2) ctx.s1_root = alloc_table(ctx, LEAF_RW);
     return ctx;
@@ -325,7 +326,7 @@ module lgn_ptw_tb #(
     if (got.kind != CRSP_XLATE || got.pin_done)
       fail($sformatf("request %0d: kind or pin_done", id));
     if (got.ctx_stall != entry.request.ctx.stall || got.ctx_suppress != entry.request.ctx.suppress ||
-        got.ctx_pide != entry.request.ctx.pide) begin
+        got.ctx_pide != entry.request.ctx.pide || got.ctx_pre != entry.request.ctx.pre) begin
       fail($sformatf("request %0d: context fields", id));
     end
     stale_expected = held_at_inval(entry, cycle);

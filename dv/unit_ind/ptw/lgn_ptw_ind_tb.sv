@@ -700,7 +700,7 @@ module lgn_ptw_ind_tb;
                    r.want.gppn
                    ));
             if (c.ctx_stall != r.req.ctx.stall || c.ctx_suppress != r.req.ctx.suppress ||
-                c.ctx_pide != r.req.ctx.pide)
+                c.ctx_pide != r.req.ctx.pide || c.ctx_pre != r.req.ctx.pre)
               fail("fault response context fields differ from the request's context");
           end
         end
@@ -937,6 +937,7 @@ module lgn_ptw_ind_tb;
     c.stall = vmid[0];
     c.suppress = vmid[1];
     c.pide = asid[0];
+    c.pre = asid[1];
     return c;
   endfunction
 
