@@ -128,11 +128,13 @@ module lgn_tbu_order_formal
   logic rd_err_valid;
   logic [ID_W-1:0] rd_err_id;
   logic [LEN_W-1:0] rd_err_len;
+  logic rd_err_hint;
   logic rd_err_take;
   logic rd_err_sent;
   logic [ID_W-1:0] rd_err_sent_id;
   logic wr_err_valid;
   logic [ID_W-1:0] wr_err_id;
+  logic wr_err_hint;
   logic wr_err_take;
   logic [DEPTH-1:0] dispatched;
   logic [DEPTH-1:0] term;
@@ -148,9 +150,11 @@ module lgn_tbu_order_formal
   logic [UP_DATA_W-1:0] up_r_data;
   logic [1:0] up_r_resp;
   logic up_r_last;
+  logic up_r_user;
   logic up_b_valid;
   logic [ID_W-1:0] up_b_id;
   logic [1:0] up_b_resp;
+  logic up_b_user;
   held_t held_none[2];
   logic [PPN_W-1:0] page_none[2];
   logic [MB_IDX_W-1:0] match_slot[2];
@@ -212,11 +216,13 @@ module lgn_tbu_order_formal
       .rd_err_valid_o     (rd_err_valid),
       .rd_err_id_o        (rd_err_id),
       .rd_err_len_o       (rd_err_len),
+      .rd_err_hint_o      (rd_err_hint),
       .rd_err_take_i      (rd_err_take),
       .rd_err_sent_i      (rd_err_sent),
       .rd_err_sent_id_i   (rd_err_sent_id),
       .wr_err_valid_o     (wr_err_valid),
       .wr_err_id_o        (wr_err_id),
+      .wr_err_hint_o      (wr_err_hint),
       .wr_err_take_i      (wr_err_take),
       .sent_o             (dispatched),
       .term_o             (term),
@@ -270,19 +276,23 @@ module lgn_tbu_order_formal
       .up_r_id_o       (up_r_id),
       .up_r_data_o     (up_r_data),
       .up_r_resp_o     (up_r_resp),
+      .up_r_user_o     (up_r_user),
       .up_r_last_o     (up_r_last),
       .up_b_valid_o    (up_b_valid),
       .up_b_ready_i    (b_ready_i),
       .up_b_id_o       (up_b_id),
       .up_b_resp_o     (up_b_resp),
+      .up_b_user_o     (up_b_user),
       .rd_err_valid_i  (rd_err_valid),
       .rd_err_id_i     (rd_err_id),
       .rd_err_len_i    (rd_err_len),
+      .rd_err_hint_i   (rd_err_hint),
       .rd_err_take_o   (rd_err_take),
       .rd_err_sent_o   (rd_err_sent),
       .rd_err_sent_id_o(rd_err_sent_id),
       .wr_err_valid_i  (wr_err_valid),
       .wr_err_id_i     (wr_err_id),
+      .wr_err_hint_i   (wr_err_hint),
       .wr_err_take_o   (wr_err_take),
       .r_last_o        (r_last),
       .r_id_o          (r_id),
@@ -1077,6 +1087,137 @@ module lgn_tbu_order_formal
   i_stage :
   assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_stage));
 
+  // Page-request hint. The watched read and write expect the hint of the last answer that their
+  // entry took as owner of its miss-buffer slot, and a page-request answer terminates like a
+  // fault.
+  localparam logic [2:0] ST_TERM = 3'd4;
+
+  logic rd_hint_exp;
+  logic wr_hint_exp;
+  logic rd_hint_known;
+  logic wr_hint_known;
+  logic answer_hint;
+  logic rd_resume_kill;
+  logic wr_resume_kill;
+
+  assign answer_hint = rsp_status_i == TBU_PAGE_REQ;
+
+  // the table writes an entry's hint at its own answer or at the RESUME that ends it, and never
+  // clears it at allocation, so the hint is compared once one of these has happened
+  assign rd_resume_kill = rd_live && u_order.valid_q[rd_index] &&
+      (u_order.state_q[rd_index] == ST_WAIT) && resume_term_i && u_order.owner_q[rd_index] &&
+      (u_order.slot_q[rd_index] == u_order.rsp_slot);
+  assign wr_resume_kill = wr_live && u_order.valid_q[wr_index] &&
+      (u_order.state_q[wr_index] == ST_WAIT) && resume_term_i && u_order.owner_q[wr_index] &&
+      (u_order.slot_q[wr_index] == u_order.rsp_slot);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_hint_exp <= 1'b0;
+      wr_hint_exp <= 1'b0;
+      rd_hint_known <= 1'b0;
+      wr_hint_known <= 1'b0;
+    end else begin
+      if (new_fire[0] && rd_mark) begin
+        rd_hint_exp <= 1'b0;
+        rd_hint_known <= 1'b0;
+      end else if (rd_resume_kill) begin
+        rd_hint_exp <= 1'b0;
+        rd_hint_known <= 1'b1;
+      end else if (rd_live && u_order.answer_wait[rd_index] && u_order.owner_q[rd_index]) begin
+        rd_hint_exp <= answer_hint;
+        rd_hint_known <= 1'b1;
+      end
+      if (new_fire[1] && wr_mark) begin
+        wr_hint_exp <= 1'b0;
+        wr_hint_known <= 1'b0;
+      end else if (wr_resume_kill) begin
+        wr_hint_exp <= 1'b0;
+        wr_hint_known <= 1'b1;
+      end else if (wr_live && u_order.answer_wait[wr_index] && u_order.owner_q[wr_index]) begin
+        wr_hint_exp <= answer_hint;
+        wr_hint_known <= 1'b1;
+      end
+    end
+  end
+
+  // RUSER and BUSER only on local errors: the slave model never answers SLVERR on B
+  a_r_hint :
+  assert property (@(posedge clk_i) !initialized || !up_r_valid || !up_r_user ||
+      (u_error_resp.r_out.err && (up_r_resp == AXI_RESP_SLVERR)));
+
+  a_b_hint :
+  assert property (@(posedge clk_i) !initialized || !up_b_valid || !up_b_user ||
+      (up_b_resp == AXI_RESP_SLVERR));
+
+  // the watched read's error burst and the watched write's error B take the hint of their own
+  // answer
+  a_r_hint_watched :
+  assert property (@(posedge clk_i) !initialized || !(rd_err_take && rd_live &&
+      (u_order.rd_err_index == rd_index)) || (rd_err_hint == rd_hint_exp));
+
+  a_b_hint_watched :
+  assert property (@(posedge clk_i) !initialized || !(wr_err_take && b_in_watched) ||
+      (wr_err_hint == wr_hint_exp));
+
+  // every beat of a local burst carries the RUSER of its first beat
+  logic r_open_q;
+  logic r_open_hint_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_open_q <= 1'b0;
+      r_open_hint_q <= 1'b0;
+    end else if (up_r_fire && u_error_resp.r_out.err) begin
+      r_open_q <= !up_r_last;
+      r_open_hint_q <= up_r_user;
+    end
+  end
+
+  a_r_hint_burst :
+  assert property (@(posedge clk_i) !initialized || !(up_r_valid && r_open_q) ||
+      (u_error_resp.r_out.err && (up_r_user == r_open_hint_q)));
+
+  logic [8:0] inv_hint;
+  always_comb begin
+    inv_hint = '1;
+    inv_hint[0] = !rd_live || !rd_hint_known || (u_order.hint_q[rd_index] == rd_hint_exp);
+    inv_hint[1] = !wr_live || !wr_hint_known || (u_order.hint_q[wr_index] == wr_hint_exp);
+    inv_hint[7] = !rd_live || (u_order.state_q[rd_index] != ST_TERM) || rd_hint_known;
+    inv_hint[8] = !wr_live || (u_order.state_q[wr_index] != ST_TERM) || wr_hint_known;
+    inv_hint[2] = (!u_error_resp.u_r_skid.main_valid || !u_error_resp.u_r_skid.main_data.hint ||
+                   (u_error_resp.u_r_skid.main_data.err &&
+                    (u_error_resp.u_r_skid.main_data.resp == AXI_RESP_SLVERR))) &&
+        (!u_error_resp.u_r_skid.spare_valid || !u_error_resp.u_r_skid.spare_data.hint ||
+         (u_error_resp.u_r_skid.spare_data.err &&
+          (u_error_resp.u_r_skid.spare_data.resp == AXI_RESP_SLVERR)));
+    inv_hint[3] = (!u_error_resp.u_b_skid.main_valid || !u_error_resp.u_b_skid.main_data.hint ||
+                   (u_error_resp.u_b_skid.main_data.resp == AXI_RESP_SLVERR)) &&
+        (!u_error_resp.u_b_skid.spare_valid || !u_error_resp.u_b_skid.spare_data.hint ||
+         (u_error_resp.u_b_skid.spare_data.resp == AXI_RESP_SLVERR));
+
+    // the next beat of an unfinished local burst is in the spare register or still to come
+    inv_hint[4] = !(u_error_resp.u_r_skid.main_valid && u_error_resp.u_r_skid.main_data.err &&
+                    !u_error_resp.u_r_skid.main_data.last) ||
+        (u_error_resp.u_r_skid.spare_valid ?
+         (u_error_resp.u_r_skid.spare_data.err &&
+          (u_error_resp.u_r_skid.spare_data.hint == u_error_resp.u_r_skid.main_data.hint)) :
+         (u_error_resp.err_active_q &&
+          (u_error_resp.err_hint_q == u_error_resp.u_r_skid.main_data.hint)));
+    inv_hint[5] = !(u_error_resp.u_r_skid.spare_valid && u_error_resp.u_r_skid.spare_data.err &&
+                    !u_error_resp.u_r_skid.spare_data.last) ||
+        (u_error_resp.err_active_q &&
+         (u_error_resp.err_hint_q == u_error_resp.u_r_skid.spare_data.hint));
+    inv_hint[6] = !r_open_q ||
+        (u_error_resp.u_r_skid.main_valid ?
+         (u_error_resp.u_r_skid.main_data.err &&
+          (u_error_resp.u_r_skid.main_data.hint == r_open_hint_q)) :
+         (u_error_resp.err_active_q && (u_error_resp.err_hint_q == r_open_hint_q)));
+  end
+
+  h_hint :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_hint));
+
   // hard cases: the watched read or write completes behind an earlier one of its ID, from
   // downstream or as a local error, and a later write goes downstream behind the watched one
   logic rd_done_behind;
@@ -1095,6 +1236,12 @@ module lgn_tbu_order_formal
 
   c_wr_err_behind :
   cover property (@(posedge clk_i) wr_done_behind && wr_err_take);
+
+  c_rd_hint_behind :
+  cover property (@(posedge clk_i) rd_done_behind && u_error_resp.r_out.err && up_r_user);
+
+  c_wr_hint_behind :
+  cover property (@(posedge clk_i) wr_done_behind && wr_err_take && wr_err_hint);
 
   c_aw_behind :
   cover property (@(posedge clk_i) initialized && rst_ni && dn_aw_fire && dn.aw_addr[1] &&

@@ -7,6 +7,7 @@ b_owed
 b_order
 w_once
 aw_order
+hint
 cover
 
 [options]
@@ -32,6 +33,7 @@ b_owed: chformal -assert -remove c:* c:a_b_owed c:i_* %u %d
 b_order: chformal -assert -remove c:* c:a_b_order c:i_* %u %d
 w_once: chformal -assert -remove c:* c:a_dn_wr_once c:i_* %u %d
 aw_order: chformal -assert -remove c:* c:a_aw_order c:i_* %u %d
+hint: chformal -assert -remove c:* c:a_r_hint* c:a_b_hint* c:h_hint c:i_* %u %u %u %d
 flatten
 memory_map
 setundef -zero -init

@@ -311,11 +311,13 @@ module lgn_tbu
   logic rd_err_valid;
   logic [ID_W-1:0] rd_err_id;
   logic [LEN_W-1:0] rd_err_len;
+  logic rd_err_hint;
   logic rd_err_take;
   logic rd_err_sent;
   logic [ID_W-1:0] rd_err_sent_id;
   logic wr_err_valid;
   logic [ID_W-1:0] wr_err_id;
+  logic wr_err_hint;
   logic wr_err_take;
   logic [TBL_DEPTH-1:0] sent;
   logic [TBL_DEPTH-1:0] term;
@@ -373,11 +375,13 @@ module lgn_tbu
       .rd_err_valid_o     (rd_err_valid),
       .rd_err_id_o        (rd_err_id),
       .rd_err_len_o       (rd_err_len),
+      .rd_err_hint_o      (rd_err_hint),
       .rd_err_take_i      (rd_err_take),
       .rd_err_sent_i      (rd_err_sent),
       .rd_err_sent_id_i   (rd_err_sent_id),
       .wr_err_valid_o     (wr_err_valid),
       .wr_err_id_o        (wr_err_id),
+      .wr_err_hint_o      (wr_err_hint),
       .wr_err_take_i      (wr_err_take),
       .sent_o             (sent),
       .term_o             (term),
@@ -432,18 +436,22 @@ module lgn_tbu
       .up_r_data_o     (up.r_data),
       .up_r_resp_o     (up.r_resp),
       .up_r_last_o     (up.r_last),
+      .up_r_user_o     (up.r_user),
       .up_b_valid_o    (up.b_valid),
       .up_b_ready_i    (up.b_ready),
       .up_b_id_o       (up.b_id),
       .up_b_resp_o     (up.b_resp),
+      .up_b_user_o     (up.b_user),
       .rd_err_valid_i  (rd_err_valid),
       .rd_err_id_i     (rd_err_id),
       .rd_err_len_i    (rd_err_len),
+      .rd_err_hint_i   (rd_err_hint),
       .rd_err_take_o   (rd_err_take),
       .rd_err_sent_o   (rd_err_sent),
       .rd_err_sent_id_o(rd_err_sent_id),
       .wr_err_valid_i  (wr_err_valid),
       .wr_err_id_i     (wr_err_id),
+      .wr_err_hint_i   (wr_err_hint),
       .wr_err_take_o   (wr_err_take),
       .r_last_o        (r_last),
       .r_id_o          (r_id),

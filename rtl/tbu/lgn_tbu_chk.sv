@@ -36,11 +36,20 @@ module lgn_tbu_chk
     input logic            up_r_valid,
     input logic            up_r_ready,
     input logic [ID_W-1:0] up_r_id,
+    input logic [     1:0] up_r_resp,
     input logic            up_r_last,
+    input logic            up_r_user,
     input logic            up_b_valid,
     input logic            up_b_ready,
     input logic [ID_W-1:0] up_b_id,
     input logic [     1:0] up_b_resp,
+    input logic            up_b_user,
+
+    // local error responses: the R beat in the output register, and B entering its buffer
+    input logic up_r_local,
+    input logic b_in_valid,
+    input logic b_in_ready,
+    input logic b_in_local,
 
     // translation requests and answers
     input logic                         req_valid,
@@ -51,14 +60,14 @@ module lgn_tbu_chk
     input logic          [MB_IDX_W-1:0] rsp_slot,
 
     // internal state
-    input logic [TBL_COUNT_W-1:0] epoch_count   [2],
-    input logic [  TBL_DEPTH-1:0] table_valid,
-    input logic                   aw_order_full,
-    input logic                   aw_order_empty,
-    input logic                   aw_order_push,
-    input logic                   aw_order_pop,
-    input logic                   stalled,
-    input logic                   idle
+    input logic [TBL_COUNT_W-1:0]      epoch_count   [2],
+    input logic [  TBL_DEPTH-1:0]      table_valid,
+    input logic                        aw_order_full,
+    input logic                        aw_order_empty,
+    input logic                        aw_order_push,
+    input logic                        aw_order_pop,
+    input logic                        stalled,
+    input logic                        idle
 );
 
   default clocking cb @(posedge clk_i);
@@ -87,6 +96,8 @@ module lgn_tbu_chk
       up_r_id
   ) && $stable(
       up_r_last
+  ) && $stable(
+      up_r_user
   ))
   else $error("upstream R dropped or changed before ready");
 
@@ -94,8 +105,59 @@ module lgn_tbu_chk
       up_b_id
   ) && $stable(
       up_b_resp
+  ) && $stable(
+      up_b_user
   ))
   else $error("upstream B dropped or changed before ready");
+
+  // page-request hint
+  a_r_hint_local :
+  assert property (up_r_valid && up_r_user |-> up_r_local && (up_r_resp == AXI_RESP_SLVERR))
+  else $error("RUSER set on an R beat that is not a local error");
+
+  // the beats of one local error burst leave back to back, so a burst is open from its first
+  // beat to its last
+  logic r_burst_open_q;
+  logic r_burst_hint_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_burst_open_q <= 1'b0;
+      r_burst_hint_q <= 1'b0;
+    end else if (up_r_valid && up_r_ready && up_r_local) begin
+      r_burst_open_q <= !up_r_last;
+      r_burst_hint_q <= up_r_user;
+    end
+  end
+
+  a_r_hint_burst :
+  assert property (up_r_valid && r_burst_open_q |-> up_r_local && (up_r_user == r_burst_hint_q))
+  else $error("RUSER changed inside a local error burst");
+
+  // B responses in their buffer, oldest first, marked local or downstream
+  logic b_local_queue[$];
+  logic b_head_local;
+
+  always_comb begin
+    b_head_local = (b_local_queue.size() != 0) && b_local_queue[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_local_queue.delete();
+    end else begin
+      if (up_b_valid && up_b_ready && (b_local_queue.size() != 0)) begin
+        void'(b_local_queue.pop_front());
+      end
+      if (b_in_valid && b_in_ready) begin
+        b_local_queue.push_back(b_in_local);
+      end
+    end
+  end
+
+  a_b_hint_local :
+  assert property (up_b_valid && up_b_user |-> b_head_local && (up_b_resp == AXI_RESP_SLVERR))
+  else $error("BUSER set on a B that is not a local error");
 
   assert property (req_valid && !req_ready |=> req_valid && $stable(req))
   else $error("translation request dropped or changed before ready");

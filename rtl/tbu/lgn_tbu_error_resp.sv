@@ -24,20 +24,24 @@ module lgn_tbu_error_resp
     output logic [UP_DATA_W-1:0] up_r_data_o,
     output logic [          1:0] up_r_resp_o,
     output logic                 up_r_last_o,
+    output logic                 up_r_user_o,
     output logic                 up_b_valid_o,
     input  logic                 up_b_ready_i,
     output logic [     ID_W-1:0] up_b_id_o,
     output logic [          1:0] up_b_resp_o,
+    output logic                 up_b_user_o,
 
     // terminated transactions ready for their response
     input  logic             rd_err_valid_i,
     input  logic [ ID_W-1:0] rd_err_id_i,
     input  logic [LEN_W-1:0] rd_err_len_i,
+    input  logic             rd_err_hint_i,
     output logic             rd_err_take_o,
     output logic             rd_err_sent_o,
     output logic [ ID_W-1:0] rd_err_sent_id_o,
     input  logic             wr_err_valid_i,
     input  logic [ ID_W-1:0] wr_err_id_i,
+    input  logic             wr_err_hint_i,
     output logic             wr_err_take_o,
 
     // downstream completions
@@ -55,16 +59,19 @@ module lgn_tbu_error_resp
     logic [1:0]           resp;
     logic                 last;
     logic                 err;
+    logic                 hint;
   } r_beat_t;
 
   typedef struct packed {
     logic [ID_W-1:0] id;
     logic [1:0]      resp;
+    logic            hint;
   } b_beat_t;
 
   // read error bursts go in only between downstream bursts
   logic err_active_q;
   logic [ID_W-1:0] err_id_q;
+  logic err_hint_q;
   logic [LEN_W-1:0] err_left_q;
   logic [2**ID_W-1:0] open_q;
   logic r_skid_ready;
@@ -86,6 +93,7 @@ module lgn_tbu_error_resp
       r_in.resp = AXI_RESP_SLVERR;
       r_in.last = (err_left_q == '0);
       r_in.err = 1'b1;
+      r_in.hint = err_hint_q;
     end else begin
       r_in_valid = dn_r_valid_i && !rd_err_take_o;
       r_in.id = dn_r_id_i;
@@ -93,6 +101,7 @@ module lgn_tbu_error_resp
       r_in.resp = dn_r_resp_i;
       r_in.last = dn_r_last_i;
       r_in.err = 1'b0;
+      r_in.hint = 1'b0;
     end
   end
 
@@ -119,7 +128,8 @@ module lgn_tbu_error_resp
 
   always_ff @(posedge clk_i) begin
     if (rd_err_take_o) begin
-      err_id_q <= rd_err_id_i;
+      err_id_q   <= rd_err_id_i;
+      err_hint_q <= rd_err_hint_i;
     end
   end
 
@@ -140,6 +150,7 @@ module lgn_tbu_error_resp
   assign up_r_data_o = r_out.data;
   assign up_r_resp_o = r_out.resp;
   assign up_r_last_o = r_out.last;
+  assign up_r_user_o = r_out.hint;
 
   // the order table holds the terminated read until its last beat has gone upstream
   assign rd_err_sent_o = up_r_valid_o && up_r_ready_i && r_out.last && r_out.err;
@@ -157,6 +168,7 @@ module lgn_tbu_error_resp
   assign dn_b_ready_o = rst_ni && b_skid_ready && !wr_err_valid_i;
   assign b_in.id = wr_err_valid_i ? wr_err_id_i : dn_b_id_i;
   assign b_in.resp = wr_err_valid_i ? AXI_RESP_SLVERR : dn_b_resp_i;
+  assign b_in.hint = wr_err_valid_i && wr_err_hint_i;
 
   lgn_skid #(
       .T(b_beat_t)
@@ -173,6 +185,7 @@ module lgn_tbu_error_resp
 
   assign up_b_id_o = b_out.id;
   assign up_b_resp_o = b_out.resp;
+  assign up_b_user_o = b_out.hint;
 
   assign b_o = dn_b_valid_i && dn_b_ready_o;
   assign b_id_o = dn_b_id_i;

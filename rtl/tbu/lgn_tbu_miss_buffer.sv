@@ -76,28 +76,51 @@ module lgn_tbu_miss_buffer
     end
   end
 
-  function automatic logic [MB_DEPTH-1:0] first_set(input logic [MB_DEPTH-1:0] bits);
-    logic [MB_DEPTH-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < MB_DEPTH; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
+  // Each free slot's rank among the free slots below it, by a prefix tree of counts saturated at
+  // LOOKUP_PORTS. The k-th candidate is the free slot of rank k. Unlike a chain of first-free
+  // searches, the tree keeps the depth and the fan-out of the free flags low, because this logic
+  // steers the write of every entry.
+  localparam int unsigned RANK_W = $clog2(LOOKUP_PORTS + 1);
+
+  function automatic logic [RANK_W-1:0] count_add(input logic [RANK_W-1:0] a,
+                                                  input logic [RANK_W-1:0] b);
+    logic [RANK_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return (sum > (RANK_W + 1)'(LOOKUP_PORTS)) ? RANK_W'(LOOKUP_PORTS) : sum[RANK_W-1:0];
   endfunction
 
+  logic [RANK_W-1:0] rank[MB_DEPTH];
+  logic [RANK_W-1:0] free_total;
+
   always_comb begin
-    logic [MB_DEPTH-1:0] remaining;
-    remaining = free;
+    logic [RANK_W-1:0] level[MB_DEPTH];
+    logic [RANK_W-1:0] next_level[MB_DEPTH];
+    for (int s = 0; s < MB_DEPTH; s++) begin
+      level[s] = RANK_W'(free[s]);
+    end
+    for (int shift = 1; shift < MB_DEPTH; shift = shift * 2) begin
+      for (int s = 0; s < MB_DEPTH; s++) begin
+        next_level[s] = (s >= shift) ? count_add(level[s], level[s-shift]) : level[s];
+      end
+      level = next_level;
+    end
+    rank[0] = '0;
+    for (int s = 1; s < MB_DEPTH; s++) begin
+      rank[s] = level[s-1];
+    end
+    free_total = level[MB_DEPTH-1];
+  end
+
+  always_comb begin
     for (int k = 0; k < LOOKUP_PORTS; k++) begin
-      candidate[k] = first_set(remaining);
-      candidate_valid[k] = |remaining;
+      candidate_valid[k] = free_total > RANK_W'(k);
       candidate_index[k] = '0;
       for (int s = 0; s < MB_DEPTH; s++) begin
+        candidate[k][s] = free[s] && (rank[s] == RANK_W'(k));
         if (candidate[k][s]) begin
           candidate_index[k] = candidate_index[k] | SLOT_W'(s);
         end
       end
-      remaining = remaining & ~candidate[k];
     end
   end
 
@@ -129,14 +152,7 @@ module lgn_tbu_miss_buffer
   end
 
   // keep one entry back for demand misses
-  always_comb begin
-    int unsigned count;
-    count = 0;
-    for (int s = 0; s < MB_DEPTH; s++) begin
-      count += int'(free[s]);
-    end
-    prefetch_room_o = (count > 1);
-  end
+  assign prefetch_room_o = free_total > RANK_W'(1);
 
   // A pending entry for the page, matched from registers alone: an entry answered in this cycle
   // still matches, and the table sends a transaction that matched it back to its lookup.

@@ -66,11 +66,13 @@ module lgn_tbu_order
     output logic                 rd_err_valid_o,
     output logic [     ID_W-1:0] rd_err_id_o,
     output logic [    LEN_W-1:0] rd_err_len_o,
+    output logic                 rd_err_hint_o,
     input  logic                 rd_err_take_i,
     input  logic                 rd_err_sent_i,
     input  logic [     ID_W-1:0] rd_err_sent_id_i,
     output logic                 wr_err_valid_o,
     output logic [     ID_W-1:0] wr_err_id_o,
+    output logic                 wr_err_hint_o,
     input  logic                 wr_err_take_i,
     output logic [TBL_DEPTH-1:0] sent_o,
     output logic [TBL_DEPTH-1:0] term_o,
@@ -98,6 +100,8 @@ module lgn_tbu_order
   vec_t write_q;
   vec_t epoch_q;
   vec_t dropped_q;
+  // terminated by a page-request answer, so its error response carries the hint
+  vec_t hint_q;
   // the entry allocated the miss-buffer entry it waits for, so the answer names it
   vec_t owner_q;
   vec_t [TBL_DEPTH-1:0] dep_id_q;
@@ -204,6 +208,12 @@ module lgn_tbu_order
   vec_t answer_owner;
   assign answer = rsp_valid_i && (rsp_kind_i == TRSP_XLATE);
   assign flip   = rsp_valid_i && (rsp_kind_i == TRSP_FLIP);
+
+  // a page-request answer terminates as a fault does, and marks the error response
+  logic answer_term;
+  logic answer_hint;
+  assign answer_hint = (rsp_status_i == TBU_PAGE_REQ);
+  assign answer_term = (rsp_status_i == TBU_TERMINATE) || answer_hint;
 
   always_comb begin
     for (int i = 0; i < TBL_DEPTH; i++) begin
@@ -413,8 +423,10 @@ module lgn_tbu_order
   assign rd_err_valid_o = |rd_err;
   assign rd_err_id_o = ax_view[rd_err_index].attr.id;
   assign rd_err_len_o = ax_view[rd_err_index].attr.len;
+  assign rd_err_hint_o = hint_q[rd_err_index];
   assign wr_err_valid_o = |wr_err;
   assign wr_err_id_o = ax_view[wr_err_index].attr.id;
+  assign wr_err_hint_o = hint_q[wr_err_index];
 
   always_comb begin
     err_free = '0;
@@ -533,7 +545,7 @@ module lgn_tbu_order
           if (answer_wait[i]) begin
             if (answer_use[i]) begin
               state_d[i] = OS_READY;
-            end else if (answer_owner[i] && (rsp_status_i == TBU_TERMINATE)) begin
+            end else if (answer_owner[i] && answer_term) begin
               state_d[i] = OS_TERM;
             end else if (!(answer_owner[i] && (rsp_status_i == TBU_STALL))) begin
               state_d[i] = OS_LOOKUP;
@@ -645,6 +657,15 @@ module lgn_tbu_order
           if (issue_now[ch][i]) begin
             epoch_q[i] <= current_epoch_q;
           end
+        end
+        // an entry reaches OS_TERM only through its own answer or a RESUME, so the hint is written
+        // there and needs no clear at allocation, which would load the allocation's decode
+        if (answer_wait[i] && answer_owner[i]) begin
+          hint_q[i] <= answer_hint;
+        end
+        if (valid_q[i] && (state_q[i] == OS_WAIT) && resume_term_i && answer_owner[i] &&
+            (slot_q[i] == rsp_slot)) begin
+          hint_q[i] <= 1'b0;
         end
       end
       if (w_drop_done_i) begin

@@ -74,6 +74,7 @@ module lgn_tbu_tb #(
 
   // page classes by the low bits of the 4 KiB page number
   localparam int unsigned PC_FAULT = 13;
+  localparam int unsigned PC_PAGE_REQ = 12;
   localparam int unsigned PC_STALL = 14;
   localparam int unsigned PC_READ_ONLY = 11;
   localparam int unsigned PC_PRIV_ONLY = 9;
@@ -136,11 +137,17 @@ module lgn_tbu_tb #(
     if (did == DID_BYPASS) begin
       return vpn[VPN_W-1:PA_W-PAGE_W] != '0;
     end
-    if (cls == PC_FAULT) return 1'b1;
+    if ((cls == PC_FAULT) || (cls == PC_PAGE_REQ)) return 1'b1;
     if (access.write && (cls == PC_READ_ONLY)) return 1'b1;
     if (!access.priv && (cls == PC_PRIV_ONLY) && (did != DID_S2)) return 1'b1;
     if (access.exec && (cls == PC_NO_EXEC)) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // a page fault that the device resolves itself: answered with the page-request status, and
+  // the local error response carries the hint
+  function automatic bit model_hint(input int unsigned did, input logic [VPN_W-1:0] vpn);
+    return (did != DID_BYPASS) && (page_class(did, vpn) == PC_PAGE_REQ);
   endfunction
 
   function automatic tlb_entry_t model_entry(input tbu_req_t req);
@@ -228,6 +235,9 @@ module lgn_tbu_tb #(
   int outstanding = 0;
   int completed = 0;
   int term_count = 0;
+  int hint_count = 0;
+  int hint_beats = 0;
+  int random_hints_from = 0;
   bit term_pages[string];
   int old_used = 0;
   bit dn_live[int];
@@ -312,6 +322,10 @@ module lgn_tbu_tb #(
            )
            ));
     end
+  endfunction
+
+  function automatic bit expect_hint(input int t);
+    return model_hint(txns[t].did, txns[t].va[VA_W-1:PAGE_W]);
   endfunction
 
   function automatic bit may_terminate(input int t);
@@ -476,10 +490,24 @@ module lgn_tbu_tb #(
             fail($sformatf(
                  "txn %0d R beat %0d data %h resp %0d", t, txns[t].beats, up.r_data, up.r_resp));
           end
+          if (up.r_user !== 1'b0) fail($sformatf("txn %0d downstream R beat with RUSER set", t));
         end else begin
           if ((up.r_resp != AXI_RESP_SLVERR) || (up.r_data != '0)) begin
             fail($sformatf("txn %0d local R beat resp %0d", t, up.r_resp));
           end
+          if (up.r_user !== expect_hint(t)) begin
+            fail($sformatf(
+                 "txn %0d local R beat %0d RUSER %b, expected %b",
+                 t,
+                 txns[t].beats,
+                 up.r_user,
+                 expect_hint(
+                     t
+                 )
+                 ));
+          end
+          hint_beats += int'(up.r_user === 1'b1);
+          if (up.r_last && expect_hint(t)) hint_count++;
           if (txns[t].beats == 0) begin
             foreach (r_open_up[k]) begin
               if (r_open_up[k])
@@ -521,9 +549,14 @@ module lgn_tbu_tb #(
           if ((up.b_resp != AXI_RESP_OKAY) || !txns[t].dn_done) begin
             fail($sformatf("txn %0d B resp %0d before its downstream B", t, up.b_resp));
           end
+          if (up.b_user !== 1'b0) fail($sformatf("txn %0d downstream B with BUSER set", t));
         end else begin
           term_count++;
           if (up.b_resp != AXI_RESP_SLVERR) fail($sformatf("txn %0d local B not SLVERR", t));
+          if (up.b_user !== expect_hint(t)) begin
+            fail($sformatf("txn %0d local B BUSER %b, expected %b", t, up.b_user, expect_hint(t)));
+          end
+          hint_count += int'(up.b_user === 1'b1);
           if (!may_terminate(t)) fail($sformatf("txn %0d terminated without a fault", t));
           if (txns[t].w_sent != txns[t].len + 1) begin
             fail($sformatf("txn %0d local B before its W beats", t));
@@ -855,7 +888,9 @@ module lgn_tbu_tb #(
       requests_seen.push_back(xreq.req);
       total_prefetches += int'(xreq.req.prefetch);
       if (model_faults(int'(xreq.req.did), xreq.req.vpn, xreq.req.access)) begin
-        p.status = TBU_TERMINATE;
+        // prefetches of a hinted page get the page-request status too, which the router never
+        // sends, to show that the unit drops them as it drops a prefetch fault
+        p.status = model_hint(int'(xreq.req.did), xreq.req.vpn) ? TBU_PAGE_REQ : TBU_TERMINATE;
       end else if (xreq.req.prefetch && xreq.req.access.write && !dirty_set.exists(
               key
           ) && (int'(xreq.req.did) != DID_BYPASS)) begin
@@ -1714,6 +1749,129 @@ module lgn_tbu_tb #(
     end
   endtask
 
+  task automatic expect_local(input string what, input int t, input bit hint);
+    if (!txns[t].done) begin
+      fail($sformatf("%s: txn %0d never completed", what, t));
+    end else if (txns[t].issued) begin
+      fail($sformatf("%s: txn %0d issued downstream", what, t));
+    end else if (expect_hint(t) != hint) begin
+      fail($sformatf("%s: txn %0d is on the wrong page class", what, t));
+    end
+  endtask
+
+  // Page faults answered with the page-request status: local errors with the hint on reads and
+  // writes of several beats, a waiter on the shared miss-buffer entry, later transactions of the
+  // same ID behind them, and a prefetch of such a page.
+  task automatic directed_page_request();
+    int t[$];
+    int hints_before;
+    int beats_before;
+    int mark;
+    int warm;
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b0;
+
+    // bursts of four beats on R, three W beats dropped on a write
+    hints_before  = hint_count;
+    beats_before  = hint_beats;
+    t.push_back(new_txn(1'b0, 0, DID_S1, 0, 52'hD_010C, 3, 3'b000));
+    t.push_back(new_txn(1'b1, 0, DID_S1, 0, 52'hD_020C, 2, 3'b000));
+    t.push_back(new_txn(1'b0, 1, DID_NESTED, 0, 52'hD_030C, 1, 3'b000));
+    t.push_back(new_txn(1'b1, 1, DID_S2, 0, 52'hD_040C, 0, 3'b000));
+    wait_drain("page-request bursts");
+    foreach (t[k]) expect_local("page-request bursts", t[k], 1'b1);
+    if (hint_count - hints_before != 4) begin
+      fail($sformatf(
+           "page-request bursts: %0d hinted responses, expected 4", hint_count - hints_before));
+    end
+    if (hint_beats - beats_before != 6) begin
+      fail($sformatf(
+           "page-request bursts: %0d hinted R beats, expected 6", hint_beats - beats_before));
+    end
+    if (txns[t[1]].w_sent != 3) fail("page-request bursts: W beats of the write not taken");
+
+    // a read that waits on the entry of another ID's read gets the hint through its own request
+    t.delete();
+    central_min = 20;
+    central_max = 20;
+    mark = requests_seen.size();
+    t.push_back(new_txn(1'b0, 0, DID_S1, 0, 52'hD_050C, 1, 3'b000));
+    repeat (4) @(posedge clk);
+    t.push_back(new_txn(1'b0, 2, DID_S1, 0, 52'hD_050C, 2, 3'b000));
+    t.push_back(new_txn(1'b1, 3, DID_S1, 0, 52'hD_050C, 0, 3'b000));
+    wait_drain("page request on a shared entry");
+    foreach (t[k]) expect_local("page request on a shared entry", t[k], 1'b1);
+    begin
+      int reads;
+      int writes;
+      reads  = 0;
+      writes = 0;
+      for (int k = mark; k < requests_seen.size(); k++) begin
+        if (requests_seen[k].vpn == 52'hD_050C) begin
+          reads += int'(!requests_seen[k].access.write);
+          writes += int'(requests_seen[k].access.write);
+        end
+      end
+      if ((reads != 2) || (writes != 1)) begin
+        fail($sformatf(
+             "page request on a shared entry: %0d read and %0d write requests", reads, writes));
+      end
+    end
+    central_min = 1;
+    central_max = 30;
+
+    // later transactions of the same ID wait for the hinted response ahead of them, and a plain
+    // fault right behind a hinted one carries no hint
+    t.delete();
+    central_fixed = 1'b1;
+    up_ready_rate = 30;
+    single(1'b0, DID_S1, 52'hD_0600, warm);
+    single(1'b1, DID_S1, 52'hD_0700, warm);
+    t.push_back(new_txn(1'b0, 1, DID_S1, 0, 52'hD_080C, 3, 3'b000));
+    t.push_back(new_txn(1'b0, 1, DID_S1, 0, 52'hD_080D, 2, 3'b000));
+    t.push_back(new_txn(1'b0, 1, DID_S1, 0, 52'hD_0600, 1, 3'b000));
+    t.push_back(new_txn(1'b1, 2, DID_S1, 0, 52'hD_090C, 1, 3'b000));
+    t.push_back(new_txn(1'b1, 2, DID_S1, 0, 52'hD_0700, 0, 3'b000));
+    t.push_back(new_txn(1'b1, 2, DID_S1, 0, 52'hD_090D, 0, 3'b000));
+    wait_drain("same ID behind a hinted response");
+    up_ready_rate = 100;
+    central_fixed = 1'b0;
+    expect_local("same ID behind a hinted response", t[0], 1'b1);
+    expect_local("same ID behind a hinted response", t[1], 1'b0);
+    expect_local("same ID behind a hinted response", t[3], 1'b1);
+    expect_local("same ID behind a hinted response", t[5], 1'b0);
+    if (!txns[t[2]].issued || (txns[t[2]].dn_cycle <= txns[t[1]].up_done_cycle)) begin
+      fail("same ID behind a hinted response: read issued before the error bursts ahead of it");
+    end
+    if (!txns[t[4]].issued || (txns[t[4]].up_done_cycle <= txns[t[3]].up_done_cycle)) begin
+      fail("same ID behind a hinted response: write answered ahead of the hinted write");
+    end
+
+    // a prefetch answered with the page-request status fills nothing and is dropped, and the
+    // demand access asks again
+    ctl.pf_dist = 1;
+    central_fixed = 1'b1;
+    mark = requests_seen.size();
+    single(1'b0, DID_S1, 52'hD_0A0B, warm);
+    repeat (20) @(posedge clk);
+    begin
+      bit found;
+      found = 1'b0;
+      for (int k = mark; k < requests_seen.size(); k++) begin
+        found |= requests_seen[k].prefetch && (requests_seen[k].vpn == 52'hD_0A0C);
+      end
+      if (!found) fail("page-request prefetch: no prefetch of the hinted page");
+    end
+    mark = requests_seen.size();
+    t.delete();
+    t.push_back(new_txn(1'b0, 0, DID_S1, 0, 52'hD_0A0C, 0, 3'b000));
+    wait_drain("page-request prefetch");
+    expect_local("page-request prefetch", t[0], 1'b1);
+    if (requests_seen.size() == mark) fail("page-request prefetch answered a demand access");
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b0;
+  endtask
+
   task automatic directed_hold();
     int t;
     ctl.hold = 1'b1;
@@ -1738,6 +1896,7 @@ module lgn_tbu_tb #(
     for (int k = 0; k < 12; k++) page_pool.push_back(52'h1_0000 + 52'($urandom_range(15)));
     for (int k = 0; k < 6; k++) page_pool.push_back(52'h2_0000 + 52'($urandom_range(1023)));
     for (int k = 0; k < 4; k++) page_pool.push_back(52'h3_0000 + 52'(k));
+    for (int k = 0; k < 2; k++) page_pool.push_back(52'h3_000C + 52'(16 * k));
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
@@ -1753,6 +1912,7 @@ module lgn_tbu_tb #(
     directed_stall();
     directed_hold();
     directed_error_order();
+    directed_page_request();
     directed_held_answer_flip();
     directed_filter_inval();
     directed_stale_answer();
@@ -1773,6 +1933,7 @@ module lgn_tbu_tb #(
     end
 
     // random traffic, with backpressure and remaps
+    random_hints_from = hint_count;
     ctl.pf_dist = 1;
     dn_ready_rate = 70;
     up_ready_rate = 70;
@@ -1819,7 +1980,9 @@ module lgn_tbu_tb #(
              term_count, requests_seen.size());
     $display("%0d flips, %0d stalls, %0d prefetches, %0d old translations used before a flip",
              total_flips, total_stalls, total_prefetches, old_used);
+    $display("%0d hinted local responses, %0d hinted R beats", hint_count, hint_beats);
     if (term_count == 0) fail("no transaction was terminated");
+    if (hint_count <= random_hints_from) fail("random traffic sent no hinted response");
     if (errors == 0) begin
       $display("PASS");
     end else begin

@@ -8,7 +8,8 @@ module lgn_tbu_ind_tb;
   typedef enum int {
     PAGE_OK,
     PAGE_TERM,
-    PAGE_STALL
+    PAGE_STALL,
+    PAGE_PRQ
   } page_mode_e;
 
   logic clk = 1'b0;
@@ -56,6 +57,10 @@ module lgn_tbu_ind_tb;
     int unsigned issue_cycle;
     logic [47:0] pa;
     bit          may_terminate;
+    // which answers could have ended it: a plain fault or resume, or a page request
+    bit          may_plain;
+    bit          may_hint;
+    bit          local_hint;
     bit          local_answer;
     bit          done;
     int unsigned beats;
@@ -201,6 +206,7 @@ module lgn_tbu_ind_tb;
   // statistics
   int unsigned stat_issued = 0;
   int unsigned stat_local = 0;
+  int unsigned stat_hinted = 0;
   int unsigned stat_hits = 0;
   int unsigned stat_requests = 0;
   int unsigned stat_prefetches = 0;
@@ -410,12 +416,14 @@ module lgn_tbu_ind_tb;
   endfunction
 
   function automatic void mark_may_terminate(int did, logic [19:0] pid, logic [51:0] vpn,
-                                             int unsigned limit_cycle);
+                                             int unsigned limit_cycle, bit hint);
     foreach (txns[s]) begin
       if (txns[s].done || txns[s].issued) continue;
       if (txns[s].user[15:0] != did || txns[s].user[35:16] != pid) continue;
       if (vpn_of(txns[s].addr) != vpn || txns[s].handshake > limit_cycle) continue;
       txns[s].may_terminate = 1;
+      if (hint) txns[s].may_hint = 1;
+      else txns[s].may_plain = 1;
     end
   endfunction
 
@@ -875,6 +883,7 @@ module lgn_tbu_ind_tb;
         fail($sformatf("R data of read %h beat %0d", t.addr, t.beats));
       if (up.r_resp != ((t.pa[8:4] == 5'h1f) ? AXI_RESP_SLVERR : AXI_RESP_OKAY))
         fail("R resp not passed through");
+      if (up.r_user !== 1'b0) fail("forwarded R beat with RUSER set");
       r_forward_open = !up.r_last;
     end else begin
       if (r_forward_open) fail("local error beat inside a forwarded burst");
@@ -882,6 +891,14 @@ module lgn_tbu_ind_tb;
         fail($sformatf("read %h answered locally without a terminating answer", t.addr));
       if (up.r_resp != AXI_RESP_SLVERR || up.r_data != 0)
         fail("local read beat is not SLVERR with zero data");
+      if (t.beats == 0) begin
+        if (up.r_user === 1'b1 ? !t.may_hint : !t.may_plain)
+          fail($sformatf("read %h local burst RUSER %b, against its answers", t.addr, up.r_user));
+        txns[s].local_hint = up.r_user;
+      end else if (up.r_user !== t.local_hint) begin
+        fail($sformatf("read %h RUSER changed on beat %0d of its local burst", t.addr, t.beats));
+      end
+      if (up.r_user === 1'b1 && up.r_last) stat_hinted++;
       txns[s].local_answer = 1;
     end
     if (up.r_last != (t.beats == t.len))
@@ -911,10 +928,14 @@ module lgn_tbu_ind_tb;
     if (t.issued) begin
       if (!t.dn_done) fail($sformatf("B of write %h before its downstream B", t.addr));
       else if (up.b_resp != t.dn_resp) fail("B resp not passed through");
+      if (up.b_user !== 1'b0) fail("forwarded B with BUSER set");
     end else begin
       if (!t.may_terminate)
         fail($sformatf("write %h answered locally without a terminating answer", t.addr));
       if (up.b_resp != AXI_RESP_SLVERR) fail("local B is not SLVERR");
+      if (up.b_user === 1'b1 ? !t.may_hint : !t.may_plain)
+        fail($sformatf("write %h local B BUSER %b, against its answers", t.addr, up.b_user));
+      if (up.b_user === 1'b1) stat_hinted++;
       if (t.w_beats != t.len + 1) fail("local B before every W beat was taken");
       txns[s].local_answer = 1;
       stat_local++;
@@ -1011,13 +1032,18 @@ module lgn_tbu_ind_tb;
       versions[key].insert(versions[key].size() - 1, sv);
       a.entry.ppn = sv.entry.ppn;
     end
+    // a prefetch of a page-request page is answered with that status too, which the router never
+    // does, so that the unit is seen to drop it as a prefetch fault
     if (rec.req.prefetch) begin
-      a.status = (c.mode != PAGE_OK || c.prefetch_fault) ? TBU_TERMINATE : TBU_OK;
+      if (c.mode == PAGE_PRQ) a.status = TBU_PAGE_REQ;
+      else a.status = (c.mode != PAGE_OK || c.prefetch_fault) ? TBU_TERMINATE : TBU_OK;
     end else if (c.fail_first > 0) begin
       a.status = TBU_TERMINATE;
       page_cfg[key].fail_first--;
     end else if (c.mode == PAGE_TERM) begin
       a.status = TBU_TERMINATE;
+    end else if (c.mode == PAGE_PRQ) begin
+      a.status = TBU_PAGE_REQ;
     end else if (c.mode == PAGE_STALL && !resumed_ok.exists(rec.slot)) begin
       a.status = TBU_STALL;
     end else begin
@@ -1049,8 +1075,9 @@ module lgn_tbu_ind_tb;
           fills_since_clear++;
           contexts_since_clear[int'(c.did)] = 1;
         end
-        if (a.status == TBU_TERMINATE && !rec.req.prefetch)
-          mark_may_terminate(int'(rec.req.did), rec.req.pid, rec.req.vpn, cycle);
+        if ((a.status == TBU_TERMINATE || a.status == TBU_PAGE_REQ) && !rec.req.prefetch)
+          mark_may_terminate(int'(rec.req.did), rec.req.pid, rec.req.vpn, cycle,
+                             a.status == TBU_PAGE_REQ);
         if (a.status == TBU_STALL) begin
           stalled_slot[a.slot] = 1;
           stalled_req[a.slot]  = rec.req;
@@ -1090,7 +1117,7 @@ module lgn_tbu_ind_tb;
             resumed_ok[a.slot] = 1;
           end else begin
             tbu_req_t r = stalled_req[a.slot];
-            mark_may_terminate(int'(r.did), r.pid, r.vpn, cycle);
+            mark_may_terminate(int'(r.did), r.pid, r.vpn, cycle, 1'b0);
             stalled_slot.delete(a.slot);
             stalled_req.delete(a.slot);
           end
@@ -1107,7 +1134,7 @@ module lgn_tbu_ind_tb;
     foreach (txns[s]) begin
       if (!txns[s].issued) continue;
       if (txns[s].issue_cycle < last_flip && !txns[s].dn_done) old_open = 1;
-      if (txns[s].issue_cycle <= last_flip + 1 &&
+      if (txns[s].issue_cycle <= last_flip + 2 &&
           (!txns[s].dn_done || txns[s].dn_done_cycle + 4 > cycle))
         recent_open = 1;
     end
@@ -1118,9 +1145,11 @@ module lgn_tbu_ind_tb;
       fail("prev_epoch_empty low with no transaction of the old epoch left");
   endtask
 
+  // an entry chosen into the issue stage in the flip cycle is bound to the old epoch and presented
+  // two cycles later
   function automatic bit ar_pending_bind();
-    return (dn.ar_valid && ar_first_valid != 0 && ar_first_valid <= last_flip + 1) ||
-        (dn.aw_valid && aw_first_valid != 0 && aw_first_valid <= last_flip + 1);
+    return (dn.ar_valid && ar_first_valid != 0 && ar_first_valid <= last_flip + 2) ||
+        (dn.aw_valid && aw_first_valid != 0 && aw_first_valid <= last_flip + 2);
   endfunction
 
   always @(posedge clk) begin
@@ -1164,15 +1193,19 @@ module lgn_tbu_ind_tb;
     return n;
   endfunction
 
+  // A prefetch can leave a few cycles after the last answer, so the drain is waited for again
+  // when one was sent meanwhile.
   task automatic wait_idle(string name, int unsigned limit = 40000);
     int unsigned guard = 0;
-    while ((ar_queue.size() || aw_queue.size() || up.ar_valid || up.aw_valid || open_count() ||
-            answer_queue.size() || marker_queue.size()) && guard < limit) begin
-      tick();
-      guard++;
-    end
+    do begin
+      while ((ar_queue.size() || aw_queue.size() || up.ar_valid || up.aw_valid || open_count() ||
+              answer_queue.size() || marker_queue.size()) && guard < limit) begin
+        tick();
+        guard++;
+      end
+      tick(6);
+    end while (answer_queue.size() && guard < limit);
     if (guard >= limit) fail($sformatf("%s: traffic did not drain", name));
-    tick(6);
     if (!ctl.idle) fail($sformatf("%s: unit not idle after the traffic drained", name));
   endtask
 
@@ -1371,6 +1404,58 @@ module lgn_tbu_ind_tb;
     wait_idle("local errors");
     dn_latency_max = 30;
     if (stat_local < 2) fail("terminated transactions got no local response");
+  endtask
+
+  // page faults answered with the page-request status end in local errors with the hint
+  task automatic test_page_requests();
+    page_cfg_t   c = ok_cfg();
+    int unsigned hinted_before = stat_hinted;
+    int unsigned owner;
+    c.mode = PAGE_PRQ;
+    set_cfg(1, 52'hC00, c);
+    set_cfg(2, 52'hC01, c);
+    c.mode = PAGE_TERM;
+    set_cfg(1, 52'hC02, c);
+
+    // bursts of several beats, a plain fault between hinted ones, and same-ID traffic behind
+    dn_latency_max = 80;
+    issue(make_cmd(0, 24, 1, 52'h100, 7));
+    issue(make_cmd(0, 24, 1, 52'hC00, 5));
+    issue(make_cmd(0, 24, 1, 52'hC02, 3));
+    issue(make_cmd(0, 24, 2, 52'hC01, 2));
+    issue(make_cmd(0, 24, 1, 52'h101, 2));
+    issue(make_cmd(1, 25, 1, 52'hC00, 3));
+    issue(make_cmd(1, 25, 1, 52'hC02, 0));
+    issue(make_cmd(1, 25, 2, 52'hC01, 1));
+    issue(make_cmd(1, 25, 1, 52'h102, 2));
+    wait_idle("page requests");
+    dn_latency_max = 30;
+    if (stat_hinted - hinted_before != 4)
+      fail($sformatf(
+           "page requests: %0d hinted local responses, expected 4", stat_hinted - hinted_before));
+
+    // a read waiting on the entry of a read whose answer is a plain fault gets its own page
+    // request answer, and only it carries the hint
+    c = ok_cfg();
+    c.mode = PAGE_PRQ;
+    c.hold = 1;
+    c.fail_first = 1;
+    set_cfg(1, 52'hC03, c);
+    issue(make_cmd(0, 26, 1, 52'hC03, 1));
+    tick(6);
+    owner = txn_seq;
+    issue(make_cmd(0, 27, 1, 52'hC03, 3));
+    tick(20);
+    release_page(1, 52'hC03);
+    wait_idle("page request behind a shared entry");
+    if (txn_seq != owner + 1) begin
+      fail("page request behind a shared entry: unexpected handshakes");
+    end else begin
+      if (txns[owner].issued || txns[owner].local_hint)
+        fail("page request behind a shared entry: plain fault carried the hint");
+      if (txns[owner+1].issued || !txns[owner+1].local_hint)
+        fail("page request behind a shared entry: waiter got no hint");
+    end
   endtask
 
   task automatic test_stall_resume();
@@ -1576,7 +1661,7 @@ module lgn_tbu_ind_tb;
       end
       if ($urandom_range(30) == 0) begin
         page_cfg_t c = ok_cfg();
-        c.mode = page_mode_e'($urandom_range(1, 2));
+        c.mode = page_mode_e'($urandom_range(1, 3));
         set_cfg(did, vpn, c);
       end
       issue(make_cmd(write, $urandom_range(7), did, vpn, -1, $urandom_range(5) == 0));
@@ -1681,6 +1766,7 @@ module lgn_tbu_ind_tb;
 
     test_latency();
     test_local_errors();
+    test_page_requests();
     test_stall_resume();
     test_invalidation_scopes();
     test_held_translation(1);
@@ -1696,6 +1782,7 @@ module lgn_tbu_ind_tb;
         "TBU: %0d issued, %0d local responses, %0d micro-TLB hits, %0d requests, %0d prefetches, %0d stalls, %0d flips",
         stat_issued, stat_local, stat_hits, stat_requests, stat_prefetches, stat_stalls,
         stat_flips);
+    $display("TBU: %0d local responses with the page-request hint", stat_hinted);
     $display("TBU: %0d cycles with the old epoch still outstanding after a flip",
              stat_old_epoch_cycles);
     $display("TBU: %0d XLATE events, %0d UTLB_HIT events (%0d handshakes)", stat_xlate, stat_hits, txn_seq);
