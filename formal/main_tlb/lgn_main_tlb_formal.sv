@@ -86,6 +86,10 @@ module lgn_main_tlb_formal
   assume property (@(posedge clk_i) !op_valid_i || op_i.kind != POP_REQ || !op_i.resolved ||
       op_i.status != XS_PIN_LIMIT);
 
+  // the context stage resolves every page request
+  assume property (@(posedge clk_i) !op_valid_i || op_i.kind != POP_REQ || !op_i.req.page_req ||
+      op_i.resolved);
+
   // one entry watched, the same in every cycle
   logic                        watch_set;
   xlate_kind_e                 watch_kind;
@@ -443,6 +447,14 @@ module lgn_main_tlb_formal
   a_walk_credit :
   assert property (@(posedge clk_i) !initialized || !walk_out.valid || walk_out.data.req.pin ||
       credit_out.valid);
+
+  // a page request returns its own credit and never reaches the walker
+  a_page_req_credit :
+  assert property (@(posedge clk_i) !initialized || !credit_out.valid ||
+      credit_out.data.page_req == u_dut.s4_op_q.req.page_req);
+
+  a_page_req_not_walked :
+  assert property (@(posedge clk_i) !initialized || !walk_out.valid || !walk_out.data.req.page_req);
 
   // a fill never takes a pinned way or a pinned superpage entry
   a_pin_kept :

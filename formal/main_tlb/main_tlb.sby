@@ -29,8 +29,8 @@ prep -top lgn_main_tlb_formal
 memory_map
 opt -fast
 stage: chformal -assert -remove c:a_covered_gone c:a_gone_* c:a_update_*
-update: chformal -assert -remove c:a_covered_gone c:a_gone_* c:a_pin_kept c:a_sp_pin_kept c:a_credit_* c:a_walk_credit c:a_inval_alone c:a_victim_*
-gone_small: chformal -assert -remove c:a_pin_kept c:a_sp_pin_kept c:a_credit_owed c:a_credit_held c:a_walk_credit c:a_update_*
+update: chformal -assert -remove c:a_covered_gone c:a_gone_* c:a_pin_kept c:a_sp_pin_kept c:a_credit_* c:a_walk_credit c:a_inval_alone c:a_victim_* c:a_page_req_*
+gone_small: chformal -assert -remove c:a_pin_kept c:a_sp_pin_kept c:a_credit_owed c:a_credit_held c:a_walk_credit c:a_update_* c:a_page_req_*
 gone_state: chformal -assert -remove c:a_covered_gone c:a_gone_array c:a_gone_rsp_buffer c:a_gone_fill_queue c:a_gone_superpage
 gone_queues: chformal -assert -remove c:a_covered_gone c:a_gone_array c:a_gone_rsp_buffer
 gone_queues: chformal -assert2assume c:a_gone_home c:a_gone_read c:a_gone_scan c:a_gone_inval_stage c:a_gone_resolved c:a_gone_probe_slots c:a_gone_fill_home c:a_gone_rsp_count c:a_inval_alone c:a_victim_state c:a_victim_set_copy

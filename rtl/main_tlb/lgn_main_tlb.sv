@@ -387,6 +387,7 @@ module lgn_main_tlb
       s4_rsp.status = s4_op_q.status;
       s4_rsp.cause = s4_op_q.cause;
       s4_rsp.ctx_pide = s4_op_q.ctx.pide;
+      s4_rsp.ctx_pre = s4_op_q.ctx.pre;
       s4_rsp.ctx_stall = s4_fault_walker_cause && s4_op_q.ctx.stall;
       s4_rsp.ctx_suppress = s4_op_q.ctx.suppress;
       if (s4_op_q.status == XS_OK) begin
@@ -406,6 +407,7 @@ module lgn_main_tlb
       s4_rsp.status = (s4_pin && pin_limit) ? XS_PIN_LIMIT : XS_OK;
       s4_rsp.entry = hit_entry;
       s4_rsp.ctx_pide = s4_op_q.ctx.pide;
+      s4_rsp.ctx_pre = s4_op_q.ctx.pre;
     end
   end
 
@@ -467,6 +469,7 @@ module lgn_main_tlb
   assign walk_out.data = walk_data;
 
   assign credit_data.port = s4_op_q.req.port;
+  assign credit_data.page_req = s4_op_q.req.page_req;
   assign credit_out.valid = s4_valid_q && (s4_op_q.kind == POP_REQ) && !s4_pin &&
       (s4_op_q.resolved || hit || to_walk);
   assign credit_out.data = credit_data;

@@ -67,7 +67,20 @@ bind lgn_main_tlb lgn_main_tlb_chk #(
     .s4_request       (s4_op_q.kind == POP_REQ),
     .s4_pin           (s4_pin),
     .s4_rsp_valid     (s4_rsp_valid),
-    .credit_valid     (credit_out.valid)
+    .credit_valid     (credit_out.valid),
+    .op_in_valid      (op_in.valid),
+    .op_in_request    (op_in.data.kind == lgn_pkg::POP_REQ),
+    .op_in_page_req   (op_in.data.req.page_req),
+    .op_in_resolved   (op_in.data.resolved),
+    .s4_lookup        (s4_lookup),
+    .s4_page_req      (s4_op_q.req.page_req),
+    .s4_resolved      (s4_op_q.resolved),
+    .credit_page_req  (credit_out.data.page_req),
+    .walk_page_req    (walk_out.data.req.page_req),
+    .rsp_ctx_pre      (s4_rsp.ctx_pre),
+    .s4_ctx_pre       (s4_op_q.ctx.pre),
+    .lookup_count     (perf.tlb_lookup),
+    .predictor_update (update_q.predictor.valid)
 );
 
 bind lgn_main_tlb_inval lgn_main_tlb_inval_reset_chk u_reset_chk (.*);

@@ -81,7 +81,21 @@ module lgn_main_tlb_chk
     input logic s4_request,
     input logic s4_pin,
     input logic s4_rsp_valid,
-    input logic credit_valid
+    input logic credit_valid,
+
+    input logic op_in_valid,
+    input logic op_in_request,
+    input logic op_in_page_req,
+    input logic op_in_resolved,
+    input logic s4_lookup,
+    input logic s4_page_req,
+    input logic s4_resolved,
+    input logic credit_page_req,
+    input logic walk_page_req,
+    input logic rsp_ctx_pre,
+    input logic s4_ctx_pre,
+    input logic lookup_count,
+    input logic predictor_update
 );
 
   default clocking cb @(posedge clk_i);
@@ -231,6 +245,32 @@ module lgn_main_tlb_chk
   credit_not_probe_a :
   assert property (to_probe |-> !credit_valid)
   else $error("credit returned before the second probe");
+
+  // page requests pass through resolved, never looked up nor walked
+  page_req_resolved_a :
+  assert property (op_in_valid && op_in_request && op_in_page_req |-> op_in_resolved)
+  else $error("page request reached the main TLB unresolved");
+
+  page_req_no_lookup_a :
+  assert property (s4_valid && s4_request && s4_page_req |->
+      s4_resolved && !s4_lookup && !lookup_count && !to_walk && !to_probe)
+  else $error("page request looked up in the main TLB");
+
+  page_req_no_predictor_a :
+  assert property (s4_valid && s4_request && s4_page_req |=> !predictor_update)
+  else $error("page request updated the size predictor");
+
+  page_req_not_walked_a :
+  assert property (to_walk |-> !walk_page_req)
+  else $error("page request sent to the walker");
+
+  credit_page_req_a :
+  assert property (credit_valid |-> credit_page_req == s4_page_req)
+  else $error("credit of a page request returned to a port, or the reverse");
+
+  ctx_pre_a :
+  assert property (s4_rsp_valid && s4_request |-> rsp_ctx_pre == s4_ctx_pre)
+  else $error("response does not carry PRE of its context");
 
   one_exit_a :
   assert property (!(to_walk && s4_rsp_valid) && !(to_walk && to_probe))
