@@ -9,6 +9,7 @@ module lgn_mem_if
            lgn_mem_wr_if.server ptw_wr,
            lgn_mem_wr_if.server cmdq_wr,
            lgn_mem_wr_if.server fltq_wr,
+           lgn_mem_wr_if.server prq_wr,
            lgn_axi_if.master    mem,
     output logic                busy_o
 );
@@ -27,6 +28,8 @@ module lgn_mem_if
   localparam int unsigned WR_PTW = 0;
   localparam int unsigned WR_CMDQ = 1;
   localparam int unsigned WR_FLTQ = 2;
+  localparam int unsigned WR_PRQ = 3;
+  localparam int unsigned WRITERS = 4;
 
   typedef logic [MEM_TAG_W-1:0] tag_t;
 
@@ -199,8 +202,8 @@ module lgn_mem_if
 
   // write requests
 
-  logic [2:0] write_request;
-  logic [2:0] write_grant;
+  logic [WRITERS-1:0] write_request;
+  logic [WRITERS-1:0] write_grant;
   logic [1:0] write_grant_index;
   logic write_grant_valid;
   logic write_load;
@@ -214,8 +217,13 @@ module lgn_mem_if
   logic fltq_tag_empty;
   tag_t fltq_tag_head;
   logic fltq_tag_pop;
+  logic prq_tag_full;
+  logic prq_tag_empty;
+  tag_t prq_tag_head;
+  logic prq_tag_pop;
   logic [TAG_COUNT_W-1:0] cmdq_wr_tag_count;
   logic [TAG_COUNT_W-1:0] fltq_tag_count;
+  logic [TAG_COUNT_W-1:0] prq_tag_count;
 
   // one walker write in flight
   logic ptw_write_busy_q;
@@ -230,6 +238,7 @@ module lgn_mem_if
   assign write_request[WR_PTW]  = ptw_wr.req_valid && !ptw_write_busy_q;
   assign write_request[WR_CMDQ] = cmdq_wr.req_valid && !cmdq_wr_tag_full;
   assign write_request[WR_FLTQ] = fltq_wr.req_valid && !fltq_tag_full;
+  assign write_request[WR_PRQ]  = prq_wr.req_valid && !prq_tag_full;
 
   logic aw_valid_q;
   logic [MEM_ID_W-1:0] aw_id_q;
@@ -253,7 +262,7 @@ module lgn_mem_if
   assign write_load = rst_ni && write_grant_valid && write_free;
 
   lgn_rr_arb #(
-      .N(3)
+      .N(WRITERS)
   ) u_write_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -267,6 +276,7 @@ module lgn_mem_if
   assign ptw_wr.req_ready  = write_load && write_grant[WR_PTW];
   assign cmdq_wr.req_ready = write_load && write_grant[WR_CMDQ];
   assign fltq_wr.req_ready = write_load && write_grant[WR_FLTQ];
+  assign prq_wr.req_ready  = write_load && write_grant[WR_PRQ];
 
   // selected write request
   logic [MEM_ID_W-1:0] write_id;
@@ -295,13 +305,21 @@ module lgn_mem_if
         write_data   = cmdq_wr.req_data;
         write_strb   = cmdq_wr.req_strb;
       end
-      default: begin
+      2'(WR_FLTQ): begin
         write_id     = MEM_ID_FLTQ;
         write_addr   = fltq_wr.req_addr;
         write_beats  = fltq_wr.req_beats;
         write_atomic = 1'b0;
         write_data   = fltq_wr.req_data;
         write_strb   = fltq_wr.req_strb;
+      end
+      default: begin
+        write_id     = MEM_ID_PRQ;
+        write_addr   = prq_wr.req_addr;
+        write_beats  = prq_wr.req_beats;
+        write_atomic = 1'b0;
+        write_data   = prq_wr.req_data;
+        write_strb   = prq_wr.req_strb;
       end
     endcase
   end
@@ -412,6 +430,22 @@ module lgn_mem_if
       .count_o    (fltq_tag_count)
   );
 
+  lgn_fifo #(
+      .DEPTH(TAG_DEPTH),
+      .T    (tag_t)
+  ) u_prq_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (prq_wr.req_ready),
+      .push_data_i(prq_wr.req_tag),
+      .full_o     (prq_tag_full),
+      .pop_i      (prq_tag_pop),
+      .pop_data_o (prq_tag_head),
+      .empty_o    (prq_tag_empty),
+      .count_o    (prq_tag_count)
+  );
+
   // read responses
 
   logic r_is_atomic;
@@ -496,13 +530,16 @@ module lgn_mem_if
   logic b_to_ptw;
   logic b_to_cmdq;
   logic b_to_fltq;
+  logic b_to_prq;
 
   assign b_to_ptw = b_take && ptw_write_busy_q && (b_id == MEM_ID_W'(ptw_write_slot_q));
   assign b_to_cmdq = b_take && (b_id == MEM_ID_CMDQ);
   assign b_to_fltq = b_take && (b_id == MEM_ID_FLTQ);
+  assign b_to_prq = b_take && (b_id == MEM_ID_PRQ);
 
   assign cmdq_wr_tag_pop = b_to_cmdq;
   assign fltq_tag_pop = b_to_fltq;
+  assign prq_tag_pop = b_to_prq;
 
   // an atomic completes once both its B and its R beat are in
   assign ptw_write_done = ptw_write_busy_q && ptw_write_b_seen_q &&
@@ -550,19 +587,23 @@ module lgn_mem_if
   logic ptw_wr_valid_q;
   logic cmdq_wr_valid_q;
   logic fltq_wr_valid_q;
+  logic prq_wr_valid_q;
   logic write_err_q;
   tag_t cmdq_wr_tag_q;
   tag_t fltq_tag_q;
+  tag_t prq_tag_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ptw_wr_valid_q  <= 1'b0;
       cmdq_wr_valid_q <= 1'b0;
       fltq_wr_valid_q <= 1'b0;
+      prq_wr_valid_q  <= 1'b0;
     end else begin
       ptw_wr_valid_q  <= ptw_write_done;
       cmdq_wr_valid_q <= b_to_cmdq;
       fltq_wr_valid_q <= b_to_fltq;
+      prq_wr_valid_q  <= b_to_prq;
     end
   end
 
@@ -571,6 +612,7 @@ module lgn_mem_if
       write_err_q   <= b_err;
       cmdq_wr_tag_q <= cmdq_wr_tag_head;
       fltq_tag_q    <= fltq_tag_head;
+      prq_tag_q     <= prq_tag_head;
     end
   end
 
@@ -586,17 +628,21 @@ module lgn_mem_if
   assign fltq_wr.rsp_err   = write_err_q;
   assign fltq_wr.rsp_data  = '0;
   assign fltq_wr.rsp_tag   = fltq_tag_q;
+  assign prq_wr.rsp_valid  = prq_wr_valid_q;
+  assign prq_wr.rsp_err    = write_err_q;
+  assign prq_wr.rsp_data   = '0;
+  assign prq_wr.rsp_tag    = prq_tag_q;
 
   // activity
 
   // tag counts are kept for the checker, and RESP[0] only tells OKAY from EXOKAY
   logic unused_bits;
   assign unused_bits = ^{ctx_tag_count, cmdq_rd_tag_count, cmdq_wr_tag_count, fltq_tag_count,
-                         mem.r_resp[0], mem.b_resp[0]};
+                         prq_tag_count, mem.r_resp[0], mem.b_resp[0]};
 
   assign busy_o = ar_valid_q || aw_valid_q || w_valid_q || (|read_busy_q) ||
       !ctx_tag_empty || !cmdq_rd_tag_empty || !cmdq_wr_tag_empty || !fltq_tag_empty ||
-      ptw_write_busy_q || ptw_rd_valid_q || ctx_rd_valid_q || cmdq_rd_valid_q ||
-      ptw_wr_valid_q || cmdq_wr_valid_q || fltq_wr_valid_q;
+      !prq_tag_empty || ptw_write_busy_q || ptw_rd_valid_q || ctx_rd_valid_q || cmdq_rd_valid_q ||
+      ptw_wr_valid_q || cmdq_wr_valid_q || fltq_wr_valid_q || prq_wr_valid_q;
 
 endmodule

@@ -25,6 +25,7 @@ bind lgn_mem_if lgn_mem_if_chk u_chk (
     .cmdq_rd_tag_empty(cmdq_rd_tag_empty),
     .cmdq_wr_tag_empty(cmdq_wr_tag_empty),
     .fltq_tag_empty   (fltq_tag_empty),
+    .prq_tag_empty    (prq_tag_empty),
     .ptw_write_busy   (ptw_write_busy_q),
     .ptw_write_atomic (ptw_write_atomic_q),
     .ptw_write_slot   (ptw_write_slot_q),
@@ -40,5 +41,9 @@ bind lgn_mem_if lgn_mem_if_chk u_chk (
     .r_is_atomic      (r_is_atomic),
     .b_to_ptw         (b_to_ptw),
     .b_to_cmdq        (b_to_cmdq),
-    .b_to_fltq        (b_to_fltq)
+    .b_to_fltq        (b_to_fltq),
+    .b_to_prq         (b_to_prq),
+    .prq_req_valid    (prq_wr.req_valid),
+    .prq_req_ready    (prq_wr.req_ready),
+    .prq_rsp_valid    (prq_wr.rsp_valid)
 );

@@ -31,6 +31,7 @@ module lgn_mem_if_chk
     input logic                  cmdq_rd_tag_empty,
     input logic                  cmdq_wr_tag_empty,
     input logic                  fltq_tag_empty,
+    input logic                  prq_tag_empty,
     input logic                  ptw_write_busy,
     input logic                  ptw_write_atomic,
     input logic [           2:0] ptw_write_slot,
@@ -47,7 +48,12 @@ module lgn_mem_if_chk
     input logic                  r_is_atomic,
     input logic                  b_to_ptw,
     input logic                  b_to_cmdq,
-    input logic                  b_to_fltq
+    input logic                  b_to_fltq,
+    input logic                  b_to_prq,
+    // page-request writer
+    input logic                  prq_req_valid,
+    input logic                  prq_req_ready,
+    input logic                  prq_rsp_valid
 );
 
   default clocking @(posedge clk_i);
@@ -74,7 +80,7 @@ module lgn_mem_if_chk
   r_outstanding :
   assert property (r_take |-> r_to_ptw || r_to_ctx || r_to_cmdq || r_is_atomic);
   b_outstanding :
-  assert property (b_take |-> b_to_ptw || b_to_cmdq || b_to_fltq);
+  assert property (b_take |-> b_to_ptw || b_to_cmdq || b_to_fltq || b_to_prq);
   r_ptw_outstanding :
   assert property (r_to_ptw |-> read_busy[r_slot]);
   r_ctx_outstanding :
@@ -85,6 +91,17 @@ module lgn_mem_if_chk
   assert property (b_to_cmdq |-> !cmdq_wr_tag_empty);
   b_fltq_outstanding :
   assert property (b_to_fltq |-> !fltq_tag_empty);
+  b_prq_outstanding :
+  assert property (b_to_prq |-> !prq_tag_empty);
+
+  // page-request writer: taken only when asked, sent with its own ID
+  prq_ready_with_valid :
+  assert property (prq_req_ready |-> prq_req_valid);
+  prq_write_id :
+  assert property (prq_req_ready |=> aw_valid && aw_id == MEM_ID_PRQ && aw_atop == '0);
+  prq_response_once :
+  assert property (prq_rsp_valid |-> $past(b_to_prq));
+
   b_ptw_once :
   assert property (b_to_ptw |-> !ptw_write_b_seen);
   r_atomic_once :

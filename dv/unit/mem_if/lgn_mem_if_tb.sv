@@ -11,6 +11,7 @@ module lgn_mem_if_tb;
   localparam logic [PA_W-1:0] READ_BASE = 48'h0000_1000_0000;
   localparam logic [PA_W-1:0] CMDQ_WRITE_BASE = 48'h0000_2000_0000;
   localparam logic [PA_W-1:0] FLTQ_WRITE_BASE = 48'h0000_2800_0000;
+  localparam logic [PA_W-1:0] PRQ_WRITE_BASE = 48'h0000_2C00_0000;
   localparam logic [PA_W-1:0] PTE_BASE = 48'h0000_3000_0000;
   localparam int unsigned ERROR_BIT = 20;
 
@@ -64,6 +65,7 @@ module lgn_mem_if_tb;
   lgn_mem_wr_if ptw_wr ();
   lgn_mem_wr_if cmdq_wr ();
   lgn_mem_wr_if fltq_wr ();
+  lgn_mem_wr_if prq_wr ();
   lgn_axi_if #(
       .ADDR_W(PA_W),
       .DATA_W(MEM_DATA_W),
@@ -81,6 +83,7 @@ module lgn_mem_if_tb;
       .ptw_wr (ptw_wr),
       .cmdq_wr(cmdq_wr),
       .fltq_wr(fltq_wr),
+      .prq_wr (prq_wr),
       .mem    (mem),
       .busy_o (busy)
   );
@@ -128,7 +131,8 @@ module lgn_mem_if_tb;
   localparam int unsigned PTW_WR = SLOTS + 2;
   localparam int unsigned CMDQ_WR = SLOTS + 3;
   localparam int unsigned FLTQ_WR = SLOTS + 4;
-  localparam int unsigned RESPONDERS = SLOTS + 5;
+  localparam int unsigned PRQ_WR = SLOTS + 5;
+  localparam int unsigned RESPONDERS = SLOTS + 6;
   beat_t expected_rsp[RESPONDERS][$];
   logic ptw_atomic_checks_data;
 
@@ -146,15 +150,17 @@ module lgn_mem_if_tb;
   int unsigned ptw_writes_done = 0;
   int unsigned cmdq_writes_done = 0;
   int unsigned fltq_writes_done = 0;
+  int unsigned prq_writes_done = 0;
   int unsigned ptw_reads_issued = 0;
   int unsigned ctx_reads_issued = 0;
   int unsigned cmdq_reads_issued = 0;
   int unsigned ptw_writes_issued = 0;
   int unsigned cmdq_writes_issued = 0;
   int unsigned fltq_writes_issued = 0;
+  int unsigned prq_writes_issued = 0;
   int unsigned atomic_failures_seen = 0;
   int unsigned errors_seen = 0;
-  logic [PA_W-1:0] write_next[2] = '{CMDQ_WRITE_BASE, FLTQ_WRITE_BASE};
+  logic [PA_W-1:0] write_next[3] = '{CMDQ_WRITE_BASE, FLTQ_WRITE_BASE, PRQ_WRITE_BASE};
   bit traffic_on = 1'b1;
 
   function automatic logic [PA_W-1:0] random_read_addr(int unsigned beats);
@@ -528,6 +534,44 @@ module lgn_mem_if_tb;
     end
   end
 
+  // page-request writer, the same mix of records and MSIs
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prq_wr.req_valid <= 1'b0;
+      if (prq_wr.req_ready) fail("prq_wr accepted a request in reset");
+    end else begin
+      if (prq_wr.req_valid && prq_wr.req_ready) begin
+        accept_queue_write(MEM_ID_PRQ, prq_wr.req_addr, prq_wr.req_beats + 1, prq_wr.req_tag,
+                           prq_wr.req_data, prq_wr.req_strb, PRQ_WR);
+        prq_writes_issued++;
+      end
+      if (!prq_wr.req_valid || prq_wr.req_ready) begin
+        prq_wr.req_valid <= 1'b0;
+        if (traffic_on && prq_writes_issued + prq_wr.req_valid < WRITES_EACH &&
+            expected_rsp[PRQ_WR].size() < 3 && chance(
+                15
+            )) begin
+          logic [PA_W-1:0] addr;
+          logic [MEM_WR_BEAT_W-1:0] beats;
+          logic [MEM_WR_BEATS-1:0][MEM_DATA_W-1:0] data;
+          logic [MEM_WR_BEATS-1:0][MEM_STRB_W-1:0] strb;
+          next_queue_write(1, PRQ_WRITE_BASE, addr, beats, data, strb);
+          prq_wr.req_valid  <= 1'b1;
+          prq_wr.req_atomic <= 1'b0;
+          prq_wr.req_tag    <= MEM_TAG_W'($urandom);
+          prq_wr.req_addr   <= addr;
+          prq_wr.req_beats  <= beats;
+          prq_wr.req_data   <= data;
+          prq_wr.req_strb   <= strb;
+        end
+      end
+      if (prq_wr.rsp_valid) begin
+        check_beat("prq_wr", PRQ_WR, '0, prq_wr.rsp_err, 1'b1, prq_wr.rsp_tag, 1'b0);
+        prq_writes_done++;
+      end
+    end
+  end
+
   // memory slave with random latency and backpressure, in order within an ID
   slave_read_t pending_reads[$];
   slave_write_t pending_writes[$];
@@ -790,7 +834,8 @@ module lgn_mem_if_tb;
       begin
         while (ptw_reads_issued < READS_EACH || ctx_reads_issued < READS_EACH ||
                cmdq_reads_issued < READS_EACH || ptw_writes_issued < WRITES_EACH ||
-               cmdq_writes_issued < WRITES_EACH || fltq_writes_issued < WRITES_EACH) begin
+               cmdq_writes_issued < WRITES_EACH || fltq_writes_issued < WRITES_EACH ||
+               prq_writes_issued < WRITES_EACH) begin
           @(posedge clk_i);
         end
         traffic_on = 1'b0;
@@ -821,9 +866,9 @@ module lgn_mem_if_tb;
     end
 
     $display(
-        "reads %0d/%0d/%0d, atomics %0d (%0d compares failed), writes %0d/%0d, errors %0d, words checked %0d",
+        "reads %0d/%0d/%0d, atomics %0d (%0d compares failed), writes %0d/%0d/%0d, errors %0d, words checked %0d",
         ptw_reads_done, ctx_reads_done, cmdq_reads_done, ptw_writes_done, atomic_failures_seen,
-        cmdq_writes_done, fltq_writes_done, errors_seen, checked_words);
+        cmdq_writes_done, fltq_writes_done, prq_writes_done, errors_seen, checked_words);
     if (failures == 0) $display("PASS lgn_mem_if_tb");
     else $display("FAIL lgn_mem_if_tb with %0d failures", failures);
     $finish;
