@@ -16,6 +16,8 @@ module lgn_pwr_ctrl
     input  logic           [NUM_PORTS-1:0] upstream_addr_valid_i,
     input  logic                           apb_select_i,
     input  logic                           cmdq_pending_i,
+    input  logic                           prq_pending_i,
+    input  logic                           prq_valid_i,
     output logic                           tbu_hold_o,
     output logic                           cmdq_hold_o,
     output logic                           flush_req_o,
@@ -73,7 +75,10 @@ module lgn_pwr_ctrl
 
   // quiesce handshake
   assign drained = (unit_busy_i == '0) && !flush_req_o;
-  assign deny = (|tbu_stalled_i) || (|upstream_addr_valid_i) || (|tbu_addr_pending_i);
+  // A page request denies like an upstream address, because its device can owe a bound write
+  // that the drain waits for and that needs the page-request answer first.
+  assign deny = (|tbu_stalled_i) || (|upstream_addr_valid_i) || (|tbu_addr_pending_i) ||
+      prq_valid_i || prq_pending_i;
 
   q_state_e state_next;
 
@@ -128,6 +133,6 @@ module lgn_pwr_ctrl
   assign quiesced_o  = (state == Q_STOPPED);
 
   // the one output that is not registered: it must wake a block whose clock is stopped
-  assign qactive_o   = (|upstream_addr_valid_i) | apb_select_i | busy_q;
+  assign qactive_o   = (|upstream_addr_valid_i) | prq_valid_i | apb_select_i | busy_q;
 
 endmodule

@@ -15,11 +15,15 @@ module lgn_pwr_ctrl_chk
     input logic                 drained,
     input logic [NUM_PORTS-1:0] tbu_stalled_i,
     input logic [NUM_PORTS-1:0] upstream_addr_valid_i,
-    input logic                 cmdq_pending_i
+    input logic                 cmdq_pending_i,
+    input logic                 prq_pending_i,
+    input logic                 prq_valid_i,
+    input logic                 qactive_o
 );
 
   localparam logic [2:0] STATE_RUN = 3'd0;
   localparam logic [2:0] STATE_DRAIN = 3'd1;
+  localparam logic [2:0] STATE_DENIED = 3'd4;
 
   // accept and deny are never given together
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(!qacceptn_o && qdeny_o));
@@ -34,6 +38,12 @@ module lgn_pwr_ctrl_chk
 
   // a quiesced block holds its ports
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o |-> tbu_hold_o);
+
+  // a page request waiting or presented during the drain denies, and one presented while
+  // quiesced raises QACTIVE in the same cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   state == STATE_DRAIN && (prq_valid_i || prq_pending_i) |=> state == STATE_DENIED);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o && prq_valid_i |-> qactive_o);
 
   // quiesce seen while a page-table or directory walk and a command are in progress, and each
   // reason to deny
