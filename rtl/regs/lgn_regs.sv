@@ -8,6 +8,7 @@ module lgn_regs
            lgn_cfg_if.regs    cfg,
            lgn_cq_csr_if.regs cq,
            lgn_fq_csr_if.regs fq,
+           lgn_pq_csr_if.regs pq,
            lgn_perf_if.regs   perf,
     input  logic              quiesced_i,
     output logic              irq_o
@@ -42,24 +43,41 @@ module lgn_regs
   localparam logic [APB_ADDR_W-1:0] OFF_PWR_CTRL = 12'h080;
   localparam logic [APB_ADDR_W-1:0] OFF_PWR_STATUS = 12'h084;
   localparam logic [APB_ADDR_W-1:0] OFF_RESUME = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_BASE_LO = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_BASE_HI = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_SIZE = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_HEAD = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_TAIL = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_CTRL = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_STATUS = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_MSI_ADDR_LO = 12'h0AC;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_MSI_ADDR_HI = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] OFF_PQ_MSI_DATA = 12'h0B4;
   localparam logic [APB_ADDR_W-1:0] OFF_PERF_BASE = 12'h100;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4C47_4E01;
-  localparam logic [APB_DATA_W-1:0] CAP_VALUE = 32'h0008_01F4;
+  localparam logic [APB_DATA_W-1:0] CAP_VALUE = 32'h0008_03F4;
   localparam logic [APB_DATA_W-1:0] VERSION_VALUE = APB_DATA_W'({VERSION_MAJOR, VERSION_MINOR});
-  localparam int unsigned NUM_COUNTERS = 15;
-  localparam int unsigned PERF_INDEX_W = 4;
+  localparam int unsigned NUM_COUNTERS = 17;
+  localparam int unsigned PERF_INDEX_W = 5;
   localparam int unsigned PERF_SLOTS = 2 ** PERF_INDEX_W;
   localparam int unsigned HI_ADDR_W = PA_W - 32;
 
   // interrupt status bits
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 9;
   localparam int unsigned IRQ_SYNC = 0;
   localparam int unsigned IRQ_CQ_ERR = 1;
   localparam int unsigned IRQ_FAULT = 2;
   localparam int unsigned IRQ_FQ_OVF = 3;
   localparam int unsigned IRQ_FQ_WERR = 4;
-  localparam logic [IRQ_W-1:0] IRQ_FQ_BITS = 5'b11100;
+  localparam int unsigned IRQ_PRQ = 5;
+  localparam int unsigned IRQ_PQ_OVF = 6;
+  localparam int unsigned IRQ_PQ_WERR = 7;
+  localparam int unsigned IRQ_PRGR_FULL = 8;
+  localparam logic [IRQ_W-1:0] IRQ_FQ_BITS = 9'b0_0001_1100;
+  localparam logic [IRQ_W-1:0] IRQ_PQ_BITS = 9'b0_1110_0000;
+
+  localparam int unsigned CQ_STATUS_PRGR_FULL = 10;
 
   localparam logic [1:0] FIELD_RESERVED = 2'd3;
   localparam logic [HYST_W-1:0] IDLE_HYST_RESET = 8'd16;
@@ -112,6 +130,18 @@ module lgn_regs
   logic [31:2] msi_addr_lo_q;
   logic [HI_ADDR_W-1:0] msi_addr_hi_q;
   logic [MSI_DATA_W-1:0] msi_data_q;
+  logic cq_prgr_full_q;
+  logic [31:12] pq_base_lo_q;
+  logic [HI_ADDR_W-1:0] pq_base_hi_q;
+  logic [QUEUE_SIZE_W-1:0] pq_size_q;
+  logic [QUEUE_IDX_W-1:0] pq_head_q;
+  logic pq_enable_q;
+  logic pq_msi_q;
+  logic pq_ovf_q;
+  logic pq_werr_q;
+  logic [31:2] pq_msi_addr_lo_q;
+  logic [HI_ADDR_W-1:0] pq_msi_addr_hi_q;
+  logic [MSI_DATA_W-1:0] pq_msi_data_q;
   logic qmode_q;
   logic [HYST_W-1:0] idle_hyst_q;
   logic err_clear_q;
@@ -122,13 +152,17 @@ module lgn_regs
 
   logic [QUEUE_IDX_W-1:0] cq_mask;
   logic [QUEUE_IDX_W-1:0] fq_mask;
+  logic [QUEUE_IDX_W-1:0] pq_mask;
   logic cq_config_open;
   logic fq_config_open;
+  logic pq_config_open;
 
   assign cq_mask = ~({QUEUE_IDX_W{1'b1}} << cq_size_q);
   assign fq_mask = ~({QUEUE_IDX_W{1'b1}} << fq_size_q);
+  assign pq_mask = ~({QUEUE_IDX_W{1'b1}} << pq_size_q);
   assign cq_config_open = !cq_enable_q && !cq.busy;
   assign fq_config_open = !fq_enable_q && !fq.busy;
+  assign pq_config_open = !pq_enable_q && !pq.busy;
 
   // counters
   logic [NUM_COUNTERS-1:0][1:0] perf_inc;
@@ -152,10 +186,12 @@ module lgn_regs
     perf_inc[2*NUM_PORTS+4] = 2'(perf.walk_read);
     perf_inc[2*NUM_PORTS+5] = 2'(perf.fault_record);
     perf_inc[2*NUM_PORTS+6] = 2'(perf.gated_idle);
+    perf_inc[2*NUM_PORTS+7] = 2'(perf.prq_record);
+    perf_inc[2*NUM_PORTS+8] = 2'(perf.prq_auto);
   end
 
   assign perf_index = offset[PERF_INDEX_W+1:2];
-  assign perf_hit = (offset[APB_ADDR_W-1:6] == OFF_PERF_BASE[APB_ADDR_W-1:6]) &&
+  assign perf_hit = (offset[APB_ADDR_W-1:7] == OFF_PERF_BASE[APB_ADDR_W-1:7]) &&
       (32'(perf_index) < NUM_COUNTERS);
 
   // Counter clears are decoded in the setup phase, where APB already holds the address, the
@@ -216,7 +252,9 @@ module lgn_regs
       end
       OFF_CQ_TAIL: read_data = 32'(cq_tail_q & cq_mask);
       OFF_CQ_CTRL: read_data = 32'(cq_enable_q);
-      OFF_CQ_STATUS: read_data = {22'd0, cq.pin_status, cq.err_code, 2'd0, cq.err, cq.busy};
+      OFF_CQ_STATUS: begin
+        read_data = {21'd0, cq_prgr_full_q, cq.pin_status, cq.err_code, 2'd0, cq.err, cq.busy};
+      end
       OFF_FQ_BASE_LO: read_data = {fq_base_lo_q, 12'd0};
       OFF_FQ_BASE_HI: read_data = 32'(fq_base_hi_q);
       OFF_FQ_SIZE: read_data = 32'(fq_size_q);
@@ -238,6 +276,19 @@ module lgn_regs
         decode_ro = 1'b1;
       end
       OFF_RESUME: read_data = '0;
+      OFF_PQ_BASE_LO: read_data = {pq_base_lo_q, 12'd0};
+      OFF_PQ_BASE_HI: read_data = 32'(pq_base_hi_q);
+      OFF_PQ_SIZE: read_data = 32'(pq_size_q);
+      OFF_PQ_HEAD: read_data = 32'(pq_head_q & pq_mask);
+      OFF_PQ_TAIL: begin
+        read_data = 32'(pq.tail);
+        decode_ro = 1'b1;
+      end
+      OFF_PQ_CTRL: read_data = {30'd0, pq_msi_q, pq_enable_q};
+      OFF_PQ_STATUS: read_data = {29'd0, pq.busy, pq_werr_q, pq_ovf_q};
+      OFF_PQ_MSI_ADDR_LO: read_data = {pq_msi_addr_lo_q, 2'd0};
+      OFF_PQ_MSI_ADDR_HI: read_data = 32'(pq_msi_addr_hi_q);
+      OFF_PQ_MSI_DATA: read_data = pq_msi_data_q;
       default: begin
         if (perf_hit) begin
           read_data = perf_slots[perf_index];
@@ -279,6 +330,15 @@ module lgn_regs
       msi_data_q <= '0;
       qmode_q <= 1'b0;
       idle_hyst_q <= IDLE_HYST_RESET;
+      pq_base_lo_q <= '0;
+      pq_base_hi_q <= '0;
+      pq_size_q <= '0;
+      pq_head_q <= '0;
+      pq_enable_q <= 1'b0;
+      pq_msi_q <= 1'b0;
+      pq_msi_addr_lo_q <= '0;
+      pq_msi_addr_hi_q <= '0;
+      pq_msi_data_q <= '0;
     end else if (write_ok) begin
       case (offset)
         OFF_CTRL: begin
@@ -320,6 +380,21 @@ module lgn_regs
           qmode_q <= wdata[0];
           idle_hyst_q <= wdata[15:8];
         end
+        OFF_PQ_BASE_LO: if (pq_config_open) pq_base_lo_q <= wdata[31:12];
+        OFF_PQ_BASE_HI: if (pq_config_open) pq_base_hi_q <= wdata[HI_ADDR_W-1:0];
+        OFF_PQ_SIZE: begin
+          if (pq_config_open && wdata[QUEUE_SIZE_W-1:0] <= QUEUE_SIZE_W'(QUEUE_SIZE_MAX)) begin
+            pq_size_q <= wdata[QUEUE_SIZE_W-1:0];
+          end
+        end
+        OFF_PQ_HEAD: pq_head_q <= wdata[QUEUE_IDX_W-1:0] & pq_mask;
+        OFF_PQ_CTRL: begin
+          pq_enable_q <= wdata[0];
+          pq_msi_q <= wdata[1];
+        end
+        OFF_PQ_MSI_ADDR_LO: pq_msi_addr_lo_q <= wdata[31:2];
+        OFF_PQ_MSI_ADDR_HI: pq_msi_addr_hi_q <= wdata[HI_ADDR_W-1:0];
+        OFF_PQ_MSI_DATA: pq_msi_data_q <= wdata;
         default: ;
       endcase
     end
@@ -329,6 +404,8 @@ module lgn_regs
   logic [IRQ_W-1:0] irq_set;
   logic [IRQ_W-1:0] irq_clear;
   logic [1:0] fq_status_clear;
+  logic [1:0] pq_status_clear;
+  logic prgr_full_clear;
 
   always_comb begin
     irq_set = '0;
@@ -337,20 +414,32 @@ module lgn_regs
     irq_set[IRQ_FAULT] = fq.record_written;
     irq_set[IRQ_FQ_OVF] = fq.overflow;
     irq_set[IRQ_FQ_WERR] = fq.write_error || fq.msi_error;
+    irq_set[IRQ_PRQ] = pq.record_written;
+    irq_set[IRQ_PQ_OVF] = pq.overflow;
+    irq_set[IRQ_PQ_WERR] = pq.write_error || pq.msi_error;
+    irq_set[IRQ_PRGR_FULL] = cq.prgr_full;
   end
 
   assign irq_clear = (write_ok && offset == OFF_IRQ_STATUS) ? wdata[IRQ_W-1:0] : '0;
   assign fq_status_clear = (write_ok && offset == OFF_FQ_STATUS) ? wdata[1:0] : '0;
+  assign pq_status_clear = (write_ok && offset == OFF_PQ_STATUS) ? wdata[1:0] : '0;
+  assign prgr_full_clear = write_ok && (offset == OFF_CQ_STATUS) && wdata[CQ_STATUS_PRGR_FULL];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       irq_status_q <= '0;
       fq_ovf_q <= 1'b0;
       fq_werr_q <= 1'b0;
+      pq_ovf_q <= 1'b0;
+      pq_werr_q <= 1'b0;
+      cq_prgr_full_q <= 1'b0;
     end else begin
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       fq_ovf_q <= (fq_ovf_q && !fq_status_clear[0]) || fq.overflow;
       fq_werr_q <= (fq_werr_q && !fq_status_clear[1]) || fq.write_error || fq.msi_error;
+      pq_ovf_q <= (pq_ovf_q && !pq_status_clear[0]) || pq.overflow;
+      pq_werr_q <= (pq_werr_q && !pq_status_clear[1]) || pq.write_error || pq.msi_error;
+      cq_prgr_full_q <= (cq_prgr_full_q && !prgr_full_clear) || cq.prgr_full;
     end
   end
 
@@ -411,10 +500,27 @@ module lgn_regs
     end
   end
 
-  // interrupt line, fault-queue bits go by MSI when FQ_CTRL.MSI is set
+  // page-request MSI, the same rule on bits 5 to 7 under PQ_CTRL.MSI
+  logic pq_msi_armed;
+  logic pq_msi_armed_q;
+  logic pq_msi_blocked_q;
+
+  assign pq_msi_armed = pq_msi_q && |(irq_status_q & irq_enable_q & IRQ_PQ_BITS);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pq_msi_armed_q   <= 1'b0;
+      pq_msi_blocked_q <= 1'b0;
+    end else begin
+      pq_msi_armed_q   <= pq_msi_armed;
+      pq_msi_blocked_q <= pq.msi_error || (pq_msi_blocked_q && pq_msi_armed);
+    end
+  end
+
+  // interrupt line, queue bits go by MSI when their queue's MSI bit is set
   logic [IRQ_W-1:0] irq_line_mask;
 
-  assign irq_line_mask = fq_msi_q ? ~IRQ_FQ_BITS : '1;
+  assign irq_line_mask = (fq_msi_q ? ~IRQ_FQ_BITS : '1) & (pq_msi_q ? ~IRQ_PQ_BITS : '1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -450,5 +556,15 @@ module lgn_regs
   assign fq.msi_addr = {msi_addr_hi_q, msi_addr_lo_q, 2'b00};
   assign fq.msi_data = msi_data_q;
   assign fq.msi_send = msi_armed && !msi_armed_q && !msi_blocked_q;
+
+  assign pq.base_ppn = {pq_base_hi_q, pq_base_lo_q};
+  assign pq.size_log2 = pq_size_q;
+  assign pq.head = pq_head_q & pq_mask;
+  assign pq.enable = pq_enable_q;
+  assign pq.werr = pq_werr_q;
+  assign pq.msi_enable = pq_msi_q;
+  assign pq.msi_addr = {pq_msi_addr_hi_q, pq_msi_addr_lo_q, 2'b00};
+  assign pq.msi_data = pq_msi_data_q;
+  assign pq.msi_send = pq_msi_armed && !pq_msi_armed_q && !pq_msi_blocked_q;
 
 endmodule

@@ -30,6 +30,16 @@
 #define LGN_REG_PWR_CTRL            0x080u
 #define LGN_REG_PWR_STATUS          0x084u
 #define LGN_REG_RESUME              0x088u
+#define LGN_REG_PQ_BASE_LO          0x090u
+#define LGN_REG_PQ_BASE_HI          0x094u
+#define LGN_REG_PQ_SIZE             0x098u
+#define LGN_REG_PQ_HEAD             0x09Cu
+#define LGN_REG_PQ_TAIL             0x0A0u
+#define LGN_REG_PQ_CTRL             0x0A4u
+#define LGN_REG_PQ_STATUS           0x0A8u
+#define LGN_REG_PQ_MSI_ADDR_LO      0x0ACu
+#define LGN_REG_PQ_MSI_ADDR_HI      0x0B0u
+#define LGN_REG_PQ_MSI_DATA         0x0B4u
 
 /* performance counters, read only, any write clears */
 #define LGN_REG_PERF_XLATE_P0       0x100u
@@ -47,14 +57,16 @@
 #define LGN_REG_PERF_WALK_READ      0x130u
 #define LGN_REG_PERF_FAULT_RECORD   0x134u
 #define LGN_REG_PERF_IDLE_GATED     0x138u
+#define LGN_REG_PERF_PRQ_RECORD     0x13Cu
+#define LGN_REG_PERF_PRQ_AUTO       0x140u
 #define LGN_PERF_COUNT_SHIFT        0
 #define LGN_PERF_COUNT_MASK         0xFFFFFFFFu
 
 /* reset values */
 #define LGN_ID_RESET                0x4C474E01u
-#define LGN_CAP_RESET               0x000801F4u
+#define LGN_CAP_RESET               0x000803F4u
 #define LGN_CTRL_RESET              0x00000010u
-#define LGN_VERSION_RESET           0x00000100u
+#define LGN_VERSION_RESET           0x00000101u
 #define LGN_DDT_BASE_LO_RESET       0x00000000u
 #define LGN_DDT_BASE_HI_RESET       0x00000000u
 #define LGN_CQ_BASE_LO_RESET        0x00000000u
@@ -79,6 +91,16 @@
 #define LGN_PWR_CTRL_RESET          0x00001000u
 #define LGN_PWR_STATUS_RESET        0x00000000u
 #define LGN_RESUME_RESET            0x00000000u
+#define LGN_PQ_BASE_LO_RESET        0x00000000u
+#define LGN_PQ_BASE_HI_RESET        0x00000000u
+#define LGN_PQ_SIZE_RESET           0x00000000u
+#define LGN_PQ_HEAD_RESET           0x00000000u
+#define LGN_PQ_TAIL_RESET           0x00000000u
+#define LGN_PQ_CTRL_RESET           0x00000000u
+#define LGN_PQ_STATUS_RESET         0x00000000u
+#define LGN_PQ_MSI_ADDR_LO_RESET    0x00000000u
+#define LGN_PQ_MSI_ADDR_HI_RESET    0x00000000u
+#define LGN_PQ_MSI_DATA_RESET       0x00000000u
 #define LGN_PERF_RESET              0x00000000u
 
 /* ID */
@@ -99,6 +121,8 @@
 #define LGN_CAP_SV48X4_MASK         0x00000080u
 #define LGN_CAP_ADE_SHIFT           8
 #define LGN_CAP_ADE_MASK            0x00000100u
+#define LGN_CAP_PRI_SHIFT           9
+#define LGN_CAP_PRI_MASK            0x00000200u
 #define LGN_CAP_WALK_SLOTS_SHIFT    16
 #define LGN_CAP_WALK_SLOTS_MASK     0x000F0000u
 
@@ -147,6 +171,8 @@
 #define LGN_CQ_STATUS_ERR_CODE_MASK 0x000000F0u
 #define LGN_CQ_STATUS_PIN_STATUS_SHIFT 8
 #define LGN_CQ_STATUS_PIN_STATUS_MASK 0x00000300u
+#define LGN_CQ_STATUS_PRGR_FULL_SHIFT 10
+#define LGN_CQ_STATUS_PRGR_FULL_MASK 0x00000400u
 #define LGN_CQ_ERR_NONE             0u
 #define LGN_CQ_ERR_ILLEGAL          1u
 #define LGN_CQ_ERR_FETCH            2u
@@ -187,6 +213,14 @@
 #define LGN_IRQ_STATUS_FQ_OVF_MASK  0x00000008u
 #define LGN_IRQ_STATUS_FQ_WERR_SHIFT 4
 #define LGN_IRQ_STATUS_FQ_WERR_MASK 0x00000010u
+#define LGN_IRQ_STATUS_PRQ_SHIFT    5
+#define LGN_IRQ_STATUS_PRQ_MASK     0x00000020u
+#define LGN_IRQ_STATUS_PQ_OVF_SHIFT 6
+#define LGN_IRQ_STATUS_PQ_OVF_MASK  0x00000040u
+#define LGN_IRQ_STATUS_PQ_WERR_SHIFT 7
+#define LGN_IRQ_STATUS_PQ_WERR_MASK 0x00000080u
+#define LGN_IRQ_STATUS_PRGR_FULL_SHIFT 8
+#define LGN_IRQ_STATUS_PRGR_FULL_MASK 0x00000100u
 #define LGN_IRQ_ENABLE_SYNC_SHIFT   0
 #define LGN_IRQ_ENABLE_SYNC_MASK    0x00000001u
 #define LGN_IRQ_ENABLE_CQ_ERR_SHIFT 1
@@ -197,6 +231,14 @@
 #define LGN_IRQ_ENABLE_FQ_OVF_MASK  0x00000008u
 #define LGN_IRQ_ENABLE_FQ_WERR_SHIFT 4
 #define LGN_IRQ_ENABLE_FQ_WERR_MASK 0x00000010u
+#define LGN_IRQ_ENABLE_PRQ_SHIFT    5
+#define LGN_IRQ_ENABLE_PRQ_MASK     0x00000020u
+#define LGN_IRQ_ENABLE_PQ_OVF_SHIFT 6
+#define LGN_IRQ_ENABLE_PQ_OVF_MASK  0x00000040u
+#define LGN_IRQ_ENABLE_PQ_WERR_SHIFT 7
+#define LGN_IRQ_ENABLE_PQ_WERR_MASK 0x00000080u
+#define LGN_IRQ_ENABLE_PRGR_FULL_SHIFT 8
+#define LGN_IRQ_ENABLE_PRGR_FULL_MASK 0x00000100u
 
 /* fault-queue MSI */
 #define LGN_FQ_MSI_ADDR_LO_ADDR_SHIFT 2
@@ -205,6 +247,34 @@
 #define LGN_FQ_MSI_ADDR_HI_ADDR_MASK 0x0000FFFFu
 #define LGN_FQ_MSI_DATA_DATA_SHIFT  0
 #define LGN_FQ_MSI_DATA_DATA_MASK   0xFFFFFFFFu
+
+/* page-request queue, BASE and SIZE take writes only while EN=0 and BUSY=0 */
+#define LGN_PQ_BASE_LO_ADDR_SHIFT   12
+#define LGN_PQ_BASE_LO_ADDR_MASK    0xFFFFF000u
+#define LGN_PQ_BASE_HI_ADDR_SHIFT   0
+#define LGN_PQ_BASE_HI_ADDR_MASK    0x0000FFFFu
+#define LGN_PQ_SIZE_LOG2_SHIFT      0
+#define LGN_PQ_SIZE_LOG2_MASK       0x0000000Fu
+#define LGN_PQ_HEAD_INDEX_SHIFT     0
+#define LGN_PQ_HEAD_INDEX_MASK      0x00000FFFu
+#define LGN_PQ_TAIL_INDEX_SHIFT     0
+#define LGN_PQ_TAIL_INDEX_MASK      0x00000FFFu
+#define LGN_PQ_CTRL_EN_SHIFT        0
+#define LGN_PQ_CTRL_EN_MASK         0x00000001u
+#define LGN_PQ_CTRL_MSI_SHIFT       1
+#define LGN_PQ_CTRL_MSI_MASK        0x00000002u
+#define LGN_PQ_STATUS_OVF_SHIFT     0
+#define LGN_PQ_STATUS_OVF_MASK      0x00000001u
+#define LGN_PQ_STATUS_WERR_SHIFT    1
+#define LGN_PQ_STATUS_WERR_MASK     0x00000002u
+#define LGN_PQ_STATUS_BUSY_SHIFT    2
+#define LGN_PQ_STATUS_BUSY_MASK     0x00000004u
+#define LGN_PQ_MSI_ADDR_LO_ADDR_SHIFT 2
+#define LGN_PQ_MSI_ADDR_LO_ADDR_MASK 0xFFFFFFFCu
+#define LGN_PQ_MSI_ADDR_HI_ADDR_SHIFT 0
+#define LGN_PQ_MSI_ADDR_HI_ADDR_MASK 0x0000FFFFu
+#define LGN_PQ_MSI_DATA_DATA_SHIFT  0
+#define LGN_PQ_MSI_DATA_DATA_MASK   0xFFFFFFFFu
 
 /* power */
 #define LGN_PWR_CTRL_QMODE_SHIFT    0
@@ -237,6 +307,7 @@
 #define LGN_CMD_OP_PIN              0x07u
 #define LGN_CMD_OP_RESUME           0x08u
 #define LGN_CMD_OP_SYNC             0x09u
+#define LGN_CMD_OP_PRGR             0x0Au
 
 #define LGN_CMD_INVAL_VA_ASID_VALID_DW    0
 #define LGN_CMD_INVAL_VA_ASID_VALID_SHIFT 8
@@ -315,6 +386,30 @@
 #define LGN_CMD_SYNC_MSI_ADDR_SHIFT       2
 #define LGN_CMD_SYNC_MSI_ADDR_MASK        0x0000FFFFFFFFFFFCull
 
+#define LGN_CMD_PRGR_PORT_DW              0
+#define LGN_CMD_PRGR_PORT_SHIFT           8
+#define LGN_CMD_PRGR_PORT_MASK            0x0000000000000300ull
+#define LGN_CMD_PRGR_PID_VALID_DW         0
+#define LGN_CMD_PRGR_PID_VALID_SHIFT      10
+#define LGN_CMD_PRGR_PID_VALID_MASK       0x0000000000000400ull
+#define LGN_CMD_PRGR_CODE_DW              0
+#define LGN_CMD_PRGR_CODE_SHIFT           12
+#define LGN_CMD_PRGR_CODE_MASK            0x000000000000F000ull
+#define LGN_CMD_PRGR_DID_DW               0
+#define LGN_CMD_PRGR_DID_SHIFT            16
+#define LGN_CMD_PRGR_DID_MASK             0x00000000FFFF0000ull
+#define LGN_CMD_PRGR_PID_DW               0
+#define LGN_CMD_PRGR_PID_SHIFT            32
+#define LGN_CMD_PRGR_PID_MASK             0x000FFFFF00000000ull
+#define LGN_CMD_PRGR_GROUP_DW             0
+#define LGN_CMD_PRGR_GROUP_SHIFT          52
+#define LGN_CMD_PRGR_GROUP_MASK           0x1FF0000000000000ull
+
+/* page-response codes of PRGR and of the block's own answers, any other is illegal */
+#define LGN_PRG_SUCCESS             0u
+#define LGN_PRG_INVALID             1u
+#define LGN_PRG_FAILURE             15u
+
 /* stall tag: port in bits 5:4, miss-buffer slot in bits 3:0 */
 #define LGN_STALL_TAG_PORT_SHIFT    4
 #define LGN_STALL_TAG_PORT_MASK     0x30u
@@ -370,5 +465,46 @@
 #define LGN_CAUSE_S1_PAGE_FAULT     0x10u
 #define LGN_CAUSE_GUEST_PAGE_FAULT  0x11u
 #define LGN_CAUSE_ACCESS_FAULT      0x12u
+
+/* page-request records: 32 bytes, four little-endian doublewords, DW2 and DW3 zero */
+#define LGN_PREC_BYTES              32u
+#define LGN_PREC_READ_DW            0
+#define LGN_PREC_READ_SHIFT         0
+#define LGN_PREC_READ_MASK          0x0000000000000001ull
+#define LGN_PREC_WRITE_DW           0
+#define LGN_PREC_WRITE_SHIFT        1
+#define LGN_PREC_WRITE_MASK         0x0000000000000002ull
+#define LGN_PREC_EXEC_DW            0
+#define LGN_PREC_EXEC_SHIFT         2
+#define LGN_PREC_EXEC_MASK          0x0000000000000004ull
+#define LGN_PREC_PRIV_DW            0
+#define LGN_PREC_PRIV_SHIFT         3
+#define LGN_PREC_PRIV_MASK          0x0000000000000008ull
+#define LGN_PREC_LAST_DW            0
+#define LGN_PREC_LAST_SHIFT         4
+#define LGN_PREC_LAST_MASK          0x0000000000000010ull
+#define LGN_PREC_PID_VALID_DW       0
+#define LGN_PREC_PID_VALID_SHIFT    5
+#define LGN_PREC_PID_VALID_MASK     0x0000000000000020ull
+#define LGN_PREC_PORT_DW            0
+#define LGN_PREC_PORT_SHIFT         8
+#define LGN_PREC_PORT_MASK          0x0000000000000300ull
+#define LGN_PREC_DID_DW             0
+#define LGN_PREC_DID_SHIFT          16
+#define LGN_PREC_DID_MASK           0x00000000FFFF0000ull
+#define LGN_PREC_PID_DW             0
+#define LGN_PREC_PID_SHIFT          32
+#define LGN_PREC_PID_MASK           0x000FFFFF00000000ull
+#define LGN_PREC_GROUP_DW           0
+#define LGN_PREC_GROUP_SHIFT        52
+#define LGN_PREC_GROUP_MASK         0x1FF0000000000000ull
+#define LGN_PREC_PAGE_DW            1
+#define LGN_PREC_PAGE_SHIFT         12
+#define LGN_PREC_PAGE_MASK          0xFFFFFFFFFFFFF000ull
+
+/* device context, doubleword 0 */
+#define LGN_DC_PRE_DW               0
+#define LGN_DC_PRE_SHIFT            48
+#define LGN_DC_PRE_MASK             0x0001000000000000ull
 
 #endif

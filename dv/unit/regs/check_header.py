@@ -2,7 +2,8 @@
 """Compare the C register header with the register table of regmap.py.
 
 Every offset, field shift and mask, reset value, encoding, command field,
-fault-record field and cause code must match, every macro of the header
+fault-record and page-request record field, response code and cause code
+must match, every macro of the header
 must be one that is compared, and the header must compile as C.  The
 SystemVerilog table included by the register testbench must be the one
 that regmap.py writes.  Prints PASS, or one FAIL line per difference.
@@ -106,6 +107,16 @@ def expected_macros():
         expect[base + "_MASK"] = ((1 << width) - 1) << lsb
     for name, code in regmap.CAUSES.items():
         expect["LGN_CAUSE_" + name] = code
+
+    for name, code in regmap.PRG_CODES.items():
+        expect["LGN_PRG_" + name] = code
+    expect["LGN_PREC_BYTES"] = regmap.PAGE_REQUEST_RECORD_BYTES
+    for prefix, table in (("LGN_PREC_", regmap.PAGE_REQUEST_RECORD),
+                          ("LGN_DC_", regmap.DEVICE_CONTEXT)):
+        for name, dw, lsb, width in table:
+            expect[prefix + name + "_DW"] = dw
+            expect[prefix + name + "_SHIFT"] = lsb
+            expect[prefix + name + "_MASK"] = ((1 << width) - 1) << lsb
     return expect
 
 

@@ -4,7 +4,7 @@ module lgn_regs_tb;
 
   `include "lgn_regmap.svh"
 
-  localparam int unsigned NUM_EVENTS = 15;
+  localparam int unsigned NUM_EVENTS = 17;
   localparam int unsigned RANDOM_OPS = 3000;
 
   logic clk = 1'b0;
@@ -15,6 +15,7 @@ module lgn_regs_tb;
   lgn_cfg_if cfg ();
   lgn_cq_csr_if cq ();
   lgn_fq_csr_if fq ();
+  lgn_pq_csr_if pq ();
   lgn_perf_if perf ();
   logic quiesced;
   logic irq;
@@ -26,6 +27,7 @@ module lgn_regs_tb;
       .cfg       (cfg),
       .cq        (cq),
       .fq        (fq),
+      .pq        (pq),
       .perf      (perf),
       .quiesced_i(quiesced),
       .irq_o     (irq)
@@ -40,8 +42,9 @@ module lgn_regs_tb;
 
   // stimulus on the unit side, changed at the falling edge
   logic [NUM_EVENTS-1:0] events;
-  logic [4:0] irq_events;
+  logic [8:0] irq_events;
   logic busy_in;
+  logic pq_busy_in;
   logic random_events = 1'b0;
 
   assign perf.xlate = events[3:0];
@@ -53,18 +56,27 @@ module lgn_regs_tb;
   assign perf.walk_read = events[12];
   assign perf.fault_record = events[13];
   assign perf.gated_idle = events[14];
+  assign perf.prq_record = events[15];
+  assign perf.prq_auto = events[16];
   assign cq.sync_irq = irq_events[0];
   assign cq.err_irq = irq_events[1];
   assign fq.record_written = irq_events[2];
   assign fq.overflow = irq_events[3];
   assign fq.write_error = irq_events[4];
+  assign pq.record_written = irq_events[5];
+  assign pq.overflow = irq_events[6];
+  assign pq.write_error = irq_events[7];
+  assign cq.prgr_full = irq_events[8];
 
-  // a failed fault MSI, driven by the directed tests only
+  // failed MSIs, driven by the directed tests only
   logic msi_error = 1'b0;
+  logic pq_msi_error = 1'b0;
 
   assign fq.msi_error = msi_error;
+  assign pq.msi_error = pq_msi_error;
   assign cq.busy = busy_in;
   assign fq.busy = 1'b0;
+  assign pq.busy = pq_busy_in;
 
   // lost stalled records, random ones at least four cycles apart as the fault queue sends them
   logic drop_random;
@@ -91,6 +103,8 @@ module lgn_regs_tb;
     events = '0;
     irq_events = '0;
     busy_in = 1'b0;
+    pq_busy_in = 1'b0;
+    pq.tail = '0;
     quiesced = 1'b0;
     cq.head = '0;
     cq.err = 1'b0;
@@ -109,8 +123,10 @@ module lgn_regs_tb;
   always @(negedge clk) begin
     if (random_events) begin
       events <= NUM_EVENTS'($urandom) & NUM_EVENTS'($urandom);
-      irq_events <= ($urandom_range(0, 15) == 0) ? 5'($urandom) : '0;
+      irq_events <= ($urandom_range(0, 15) == 0) ? 9'($urandom) : '0;
       busy_in <= ($urandom_range(0, 3) == 0);
+      pq_busy_in <= ($urandom_range(0, 3) == 0);
+      pq.tail <= 12'($urandom);
       quiesced <= $urandom_range(0, 1);
       cq.head <= 12'($urandom);
       cq.err <= $urandom_range(0, 1);
@@ -122,8 +138,10 @@ module lgn_regs_tb;
 
   // reference model of the register state
   logic [31:0] rw_q[int unsigned];
-  logic [4:0] irq_status_m;
+  logic [8:0] irq_status_m;
   logic [1:0] fq_status_m;
+  logic [1:0] pq_status_m;
+  logic prgr_full_m;
   logic [31:0] count_m[NUM_EVENTS];
   logic irq_m;
   logic err_clear_m;
@@ -134,6 +152,9 @@ module lgn_regs_tb;
   logic msi_send_m;
   logic msi_armed_m;
   logic msi_blocked_m;
+  logic pq_msi_send_m;
+  logic pq_msi_armed_m;
+  logic pq_msi_blocked_m;
   logic [5:0] drops_m[$];
 
   function automatic int find(input int unsigned offset);
@@ -154,6 +175,8 @@ module lgn_regs_tb;
     end
     irq_status_m = '0;
     fq_status_m  = '0;
+    pq_status_m  = '0;
+    prgr_full_m  = 1'b0;
     for (int i = 0; i < NUM_EVENTS; i++) count_m[i] = '0;
     irq_m = 1'b0;
     err_clear_m = 1'b0;
@@ -163,6 +186,9 @@ module lgn_regs_tb;
     msi_send_m = 1'b0;
     msi_armed_m = 1'b0;
     msi_blocked_m = 1'b0;
+    pq_msi_send_m = 1'b0;
+    pq_msi_armed_m = 1'b0;
+    pq_msi_blocked_m = 1'b0;
     drops_m.delete();
   endtask
 
@@ -176,8 +202,11 @@ module lgn_regs_tb;
       "CQ_TAIL": return rw_q[offset] & 32'(size_mask(rw_q['h028]));
       "FQ_HEAD": return rw_q[offset] & 32'(size_mask(rw_q['h048]));
       "FQ_TAIL": return 32'(fq.tail);
-      "CQ_STATUS": return {22'd0, cq.pin_status, cq.err_code, 2'd0, cq.err, cq.busy};
+      "CQ_STATUS": return {21'd0, prgr_full_m, cq.pin_status, cq.err_code, 2'd0, cq.err, cq.busy};
       "FQ_STATUS": return 32'(fq_status_m);
+      "PQ_HEAD": return rw_q[offset] & 32'(size_mask(rw_q['h098]));
+      "PQ_TAIL": return 32'(pq.tail);
+      "PQ_STATUS": return {29'd0, pq.busy, pq_status_m};
       "IRQ_STATUS": return 32'(irq_status_m);
       "PWR_STATUS": return 32'(quiesced);
       "RESUME": return '0;
@@ -201,21 +230,31 @@ module lgn_regs_tb;
   // one clock edge of the model: unit events and an APB write that completes at this edge
   task automatic model_edge(input logic write_now, input int unsigned offset,
                             input logic [31:0] data);
-    logic [4:0] irq_clear;
+    logic [8:0] irq_clear;
     logic [1:0] fq_clear;
+    logic [1:0] pq_clear;
+    logic prgr_clear;
     logic [NUM_EVENTS-1:0] count_clear;
     int index;
     logic cq_open;
     logic fq_open;
+    logic pq_open;
+    logic [8:0] line_mask;
 
     irq_clear = '0;
     fq_clear = '0;
+    pq_clear = '0;
+    prgr_clear = 1'b0;
     count_clear = '0;
     index = find(offset);
     cq_open = !rw_q['h034][0] && !busy_in;
     fq_open = !rw_q['h054][0];
+    pq_open = !rw_q['h0A4][0] && !pq_busy_in;
 
-    irq_m = |(irq_status_m & rw_q['h064][4:0] & (rw_q['h054][1] ? 5'b00011 : 5'b11111));
+    line_mask = 9'h1FF;
+    if (rw_q['h054][1]) line_mask[4:2] = 3'b000;
+    if (rw_q['h0A4][1]) line_mask[7:5] = 3'b000;
+    irq_m = |(irq_status_m & rw_q['h064][8:0] & line_mask);
     err_clear_m = 1'b0;
     resume_valid_m = 1'b0;
 
@@ -231,9 +270,16 @@ module lgn_regs_tb;
         "FQ_SIZE": if (fq_open && data[3:0] <= 12) rw_q[offset] = 32'(data[3:0]);
         "CQ_TAIL": rw_q[offset] = data & 32'(size_mask(rw_q['h028]));
         "FQ_HEAD": rw_q[offset] = data & 32'(size_mask(rw_q['h048]));
-        "CQ_STATUS": err_clear_m = data[1];
+        "PQ_BASE_LO", "PQ_BASE_HI": if (pq_open) rw_q[offset] = data & regmap[index].mask;
+        "PQ_SIZE": if (pq_open && data[3:0] <= 12) rw_q[offset] = 32'(data[3:0]);
+        "PQ_HEAD": rw_q[offset] = data & 32'(size_mask(rw_q['h098]));
+        "CQ_STATUS": begin
+          err_clear_m = data[1];
+          prgr_clear  = data[10];
+        end
         "FQ_STATUS": fq_clear = data[1:0];
-        "IRQ_STATUS": irq_clear = data[4:0];
+        "PQ_STATUS": pq_clear = data[1:0];
+        "IRQ_STATUS": irq_clear = data[8:0];
         "RESUME": begin
           resume_valid_m = 1'b1;
           resume_tag_m   = data[13:8];
@@ -254,16 +300,28 @@ module lgn_regs_tb;
       resume_retry_m = 1'b0;
     end
 
-    irq_status_m = (irq_status_m & ~irq_clear) | irq_events | {fq.msi_error, 4'b0};
-    fq_status_m  = (fq_status_m & ~fq_clear) | {irq_events[4] || fq.msi_error, irq_events[3]};
+    irq_status_m = (irq_status_m & ~irq_clear) | irq_events | {1'b0, pq.msi_error, 2'b0,
+                                                               fq.msi_error, 4'b0};
+    fq_status_m = (fq_status_m & ~fq_clear) | {irq_events[4] || fq.msi_error, irq_events[3]};
+    pq_status_m = (pq_status_m & ~pq_clear) | {irq_events[7] || pq.msi_error, irq_events[6]};
+    prgr_full_m = (prgr_full_m && !prgr_clear) || irq_events[8];
 
     // one MSI each time the enabled fault-queue bits go from none to some while FQ_CTRL.MSI=1
     begin
       logic armed;
-      armed = rw_q['h054][1] && |(irq_status_m & rw_q['h064][4:0] & 5'b11100);
+      armed = rw_q['h054][1] && |(irq_status_m & rw_q['h064][8:0] & 9'h01C);
       msi_blocked_m = fq.msi_error || (msi_blocked_m && msi_armed_m);
       msi_send_m = armed && !msi_armed_m && !msi_blocked_m;
       msi_armed_m = armed;
+    end
+
+    // the same rule for the page-request bits under PQ_CTRL.MSI
+    begin
+      logic armed;
+      armed = rw_q['h0A4][1] && |(irq_status_m & rw_q['h064][8:0] & 9'h0E0);
+      pq_msi_blocked_m = pq.msi_error || (pq_msi_blocked_m && pq_msi_armed_m);
+      pq_msi_send_m = armed && !pq_msi_armed_m && !pq_msi_blocked_m;
+      pq_msi_armed_m = armed;
     end
 
     for (int i = 0; i < NUM_EVENTS; i++) begin
@@ -272,8 +330,9 @@ module lgn_regs_tb;
     end
   endtask
 
-  // fault MSI requests and resume pulses seen by the directed tests
+  // MSI requests and resume pulses seen by the directed tests
   int msi_pulses = 0;
+  int pq_msi_pulses = 0;
   logic [6:0] resume_log[$];
   longint resume_cycles[$];
   longint cycle = 0;
@@ -281,6 +340,7 @@ module lgn_regs_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n && fq.msi_send) msi_pulses++;
+    if (rst_n && pq.msi_send) pq_msi_pulses++;
     if (rst_n && cq.resume_valid) begin
       resume_log.push_back({cq.resume_retry, cq.resume_tag});
       resume_cycles.push_back(cycle);
@@ -291,6 +351,13 @@ module lgn_regs_tb;
     repeat (2) @(negedge clk);
     if (msi_pulses != want)
       fail($sformatf("fault MSI, %s: %0d requests, expected %0d", step, msi_pulses, want));
+  endtask
+
+  task automatic expect_pq_msis(input string step, input int want);
+    repeat (2) @(negedge clk);
+    if (pq_msi_pulses != want)
+      fail($sformatf("page-request MSI, %s: %0d requests, expected %0d", step, pq_msi_pulses, want
+           ));
   endtask
 
   // transfer currently completing, seen by the model at the next edge
@@ -336,6 +403,17 @@ module lgn_regs_tb;
       if (fq.msi_addr !== {rw_q['h06C][15:0], rw_q['h068][31:2], 2'b00})
         fail("fq.msi_addr differs");
       if (fq.msi_data !== rw_q['h070]) fail("fq.msi_data differs");
+      if (pq.msi_send !== pq_msi_send_m)
+        fail($sformatf("pq.msi_send %0b, model %0b", pq.msi_send, pq_msi_send_m));
+      if (pq.base_ppn !== {rw_q['h094][15:0], rw_q['h090][31:12]}) fail("pq.base_ppn differs");
+      if (pq.size_log2 !== rw_q['h098][3:0]) fail("pq.size_log2 differs");
+      if (pq.head !== 12'(model_read('h09C))) fail("pq.head differs");
+      if (pq.enable !== rw_q['h0A4][0] || pq.msi_enable !== rw_q['h0A4][1])
+        fail("pq enables differ");
+      if (pq.werr !== pq_status_m[1]) fail("pq.werr differs from PQ_STATUS.WERR");
+      if (pq.msi_addr !== {rw_q['h0B0][15:0], rw_q['h0AC][31:2], 2'b00})
+        fail("pq.msi_addr differs");
+      if (pq.msi_data !== rw_q['h0B4]) fail("pq.msi_data differs");
     end
     if (in_reset_m && (apb.pready !== 1'b0 || apb.pslverr !== 1'b0 || irq !== 1'b0))
       fail("pready, pslverr or irq_o high in reset");
@@ -388,7 +466,7 @@ module lgn_regs_tb;
 
   // a write whose access phase meets unit events in the same cycle
   task automatic write_with_events(input int unsigned offset, input logic [31:0] data,
-                                   input logic [4:0] irq_in, input logic [NUM_EVENTS-1:0] perf_in,
+                                   input logic [8:0] irq_in, input logic [NUM_EVENTS-1:0] perf_in,
                                    input logic drop_in = 1'b0, input logic [5:0] drop_tag_in = '0);
     @(negedge clk);
     apb.psel = 1'b1;
@@ -418,7 +496,7 @@ module lgn_regs_tb;
   endtask
 
   // unit events for one cycle without a register access
-  task automatic pulse_events(input logic [4:0] irq_in, input logic drop_in = 1'b0,
+  task automatic pulse_events(input logic [8:0] irq_in, input logic drop_in = 1'b0,
                               input logic [5:0] drop_tag_in = '0);
     @(negedge clk);
     irq_events = irq_in;
@@ -499,13 +577,15 @@ module lgn_regs_tb;
       rd(regmap[i].offset, rdata);
     end
 
-    // release 1.0 whatever is written
+    // release 1.1 with page requests, whatever is written
     apb_transfer('h00C, 1'b1, 32'hFFFF_FFFF, 4'hF, rdata, slverr);
     if (slverr !== 1'b1) fail("write to VERSION completed without an error");
     apb_transfer('h00C, 1'b1, 32'h0, 4'hF, rdata, slverr);
     rd('h00C, rdata);
-    if (rdata !== 32'h0000_0100)
-      fail($sformatf("VERSION reads %h after writes, not 00000100", rdata));
+    if (rdata !== 32'h0000_0101)
+      fail($sformatf("VERSION reads %h after writes, not 00000101", rdata));
+    rd('h004, rdata);
+    if (rdata[9] !== 1'b1) fail("CAP.PRI is not set");
 
     // reserved encodings and ring masking
     wr('h008, 32'h0000_0032);
@@ -605,8 +685,111 @@ module lgn_regs_tb;
     else if (resume_cycles[2] != resume_cycles[1] + 1)
       fail("held terminate request not sent in the cycle after the register write");
 
+    // PQ_BASE and PQ_SIZE take writes only while EN=0 and BUSY=0
+    wr('h098, 32'd4);
+    wr('h0A4, 32'h1);
+    wr('h090, 32'h1234_5000);
+    wr('h098, 32'd6);
+    rd('h090, rdata);
+    if (rdata !== 32'h0) fail("PQ_BASE_LO written while PQ_CTRL.EN=1");
+    rd('h098, rdata);
+    if (rdata !== 32'd4) fail("PQ_SIZE written while PQ_CTRL.EN=1");
+    wr('h0A4, 32'h0);
+    pq_busy_in = 1'b1;
+    wr('h094, 32'h0000_00AB);
+    rd('h094, rdata);
+    if (rdata !== 32'h0) fail("PQ_BASE_HI written while PQ_STATUS.BUSY=1");
+    rd('h0A8, rdata);
+    if (rdata !== 32'h4) fail($sformatf("PQ_STATUS reads %h with the unit busy, not 4", rdata));
+    pq_busy_in = 1'b0;
+    wr('h094, 32'h0000_00AB);
+    rd('h094, rdata);
+    if (rdata !== 32'hAB) fail("PQ_BASE_HI not written with the ring disabled and idle");
+    wr('h098, 32'd13);
+    rd('h098, rdata);
+    if (rdata !== 32'd4) fail("PQ_SIZE took a value above 12");
+    wr('h09C, 32'hFFF);
+    rd('h09C, rdata);
+    if (rdata !== 32'hF) fail($sformatf("PQ_HEAD reads %h in a ring of 16, not f", rdata));
+    wr('h09C, 32'h0);
+    wr('h094, 32'h0);
+    wr('h098, 32'h0);
+
+    // page-request status bits and PRGR_FULL keep an event that meets their clear
+    write_with_events('h0A8, 32'h3, 9'h0C0, '0);
+    rd('h0A8, rdata);
+    if (rdata[1:0] !== 2'h3) fail("PQ_STATUS event lost to a clearing write in the same cycle");
+    write_with_events('h038, 32'h400, 9'h100, '0);
+    rd('h038, rdata);
+    if (rdata[10] !== 1'b1) fail("CQ_STATUS.PRGR_FULL lost to a clearing write in the same cycle");
+    write_with_events('h060, 32'h1E0, 9'h1E0, '0);
+    rd('h060, rdata);
+    if (rdata[8:5] !== 4'hF) fail("page-request IRQ_STATUS bits lost to a clearing write");
+    wr('h0A8, 32'h3);
+    wr('h038, 32'h400);
+    wr('h060, 32'h1FF);
+    rd('h0A8, rdata);
+    if (rdata !== 32'h0) fail("PQ_STATUS not cleared by writing ones");
+    rd('h038, rdata);
+    if (rdata[10] !== 1'b0) fail("CQ_STATUS.PRGR_FULL not cleared by writing one");
+
+    // page-request counters
+    wr('h13C, 32'h0);
+    wr('h140, 32'h0);
+    write_with_events('h13C, 32'h0, 9'h0, NUM_EVENTS'(2'b11) << 15);
+    rd('h13C, rdata);
+    if (rdata !== 32'h0) fail("PRQ_RECORD counted an event in the cycle of its clear");
+    rd('h140, rdata);
+    if (rdata !== 32'd1) fail("PRQ_AUTO does not hold one event");
+    write_with_events('h060, 32'h0, 9'h0, NUM_EVENTS'(2'b01) << 15);
+    rd('h13C, rdata);
+    if (rdata !== 32'd1) fail("PRQ_RECORD does not hold one event");
+
+    // page-request MSI on each rise of the enabled bits 5 to 7, PRGR_FULL stays on irq_o
+    wr('h064, 32'h1E0);
+    wr('h0A4, 32'h2);
+    pq_msi_pulses = 0;
+    pulse_events(9'h020);
+    expect_pq_msis("first record", 1);
+    if (irq !== 1'b0) fail("PRQ drives irq_o with PQ_CTRL.MSI=1");
+    pulse_events(9'h040);
+    expect_pq_msis("bits already set", 1);
+    wr('h060, 32'h020);
+    expect_pq_msis("PQ_OVF still set", 1);
+    wr('h060, 32'h040);
+    pulse_events(9'h080);
+    expect_pq_msis("write error after the bits were cleared", 2);
+    pulse_events(9'h100);
+    expect_pq_msis("PRGR_FULL", 2);
+    if (irq !== 1'b1) fail("PRGR_FULL does not drive irq_o with PQ_CTRL.MSI=1");
+    wr('h064, 32'h1E4);
+    pulse_events(9'h004);
+    expect_pq_msis("fault-queue record", 2);
+    wr('h060, 32'h1FF);
+    wr('h064, 32'h1E0);
+
+    // a failed page-request MSI blocks the next one until the enabled bits are cleared
+    @(negedge clk);
+    pq_msi_error = 1'b1;
+    @(negedge clk);
+    pq_msi_error = 1'b0;
+    repeat (2) @(negedge clk);
+    rd('h0A8, rdata);
+    if (rdata[1] !== 1'b1) fail("failed page-request MSI does not set PQ_STATUS.WERR");
+    expect_pq_msis("MSI error after the bits were cleared", 2);
+    pulse_events(9'h020);
+    expect_pq_msis("record while the failed MSI blocks", 2);
+    wr('h060, 32'h0A0);
+    pulse_events(9'h020);
+    expect_pq_msis("record after the clear that follows the failed MSI", 3);
+    if (msi_pulses != 5) fail("page-request events sent a fault MSI");
+    wr('h060, 32'h1FF);
+    wr('h0A8, 32'h3);
+    wr('h0A4, 32'h0);
+    wr('h064, 32'h0);
+
     // sticky status, interrupt line and counters under random unit events
-    wr('h064, 32'h1F);
+    wr('h064, 32'h1FF);
     random_events = 1'b1;
     random_traffic(RANDOM_OPS);
 

@@ -11,6 +11,7 @@ rtl/if/lgn_mem_wr_if.sv
 rtl/if/lgn_fault_if.sv
 rtl/if/lgn_cq_csr_if.sv
 rtl/if/lgn_fq_csr_if.sv
+rtl/if/lgn_pq_csr_if.sv
 rtl/if/lgn_cfg_if.sv
 rtl/if/lgn_perf_if.sv
 rtl/if/lgn_sync_status_if.sv
