@@ -14,6 +14,10 @@ rtl/if/lgn_cfg_if.sv
 rtl/if/lgn_perf_if.sv
 rtl/if/lgn_sync_status_if.sv
 rtl/if/lgn_wc_if.sv
+rtl/if/lgn_prq_port_if.sv
+rtl/if/lgn_prq_path_if.sv
+rtl/if/lgn_prgr_if.sv
+rtl/if/lgn_pq_csr_if.sv
 rtl/common/lgn_sram_sp.sv
 rtl/common/lgn_clock_gate.sv
 rtl/common/lgn_sync.sv
@@ -31,4 +35,5 @@ rtl/common/lgn_rr_arb.sv
 -f rtl/fltq/fltq.f
 -f rtl/regs/regs.f
 -f rtl/pwr_ctrl/pwr_ctrl.f
+-f rtl/prq/prq.f
 rtl/lgn_iommu.sv

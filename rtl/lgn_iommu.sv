@@ -34,6 +34,7 @@ module lgn_iommu #(
     output logic s0_axi_wready,
     output logic [ID_WIDTH-1:0] s0_axi_bid,
     output logic [1:0] s0_axi_bresp,
+    output logic s0_axi_buser,
     output logic s0_axi_bvalid,
     input logic s0_axi_bready,
     input logic [ID_WIDTH-1:0] s0_axi_arid,
@@ -52,6 +53,7 @@ module lgn_iommu #(
     output logic [ID_WIDTH-1:0] s0_axi_rid,
     output logic [127:0] s0_axi_rdata,
     output logic [1:0] s0_axi_rresp,
+    output logic s0_axi_ruser,
     output logic s0_axi_rlast,
     output logic s0_axi_rvalid,
     input logic s0_axi_rready,
@@ -75,6 +77,7 @@ module lgn_iommu #(
     output logic s1_axi_wready,
     output logic [ID_WIDTH-1:0] s1_axi_bid,
     output logic [1:0] s1_axi_bresp,
+    output logic s1_axi_buser,
     output logic s1_axi_bvalid,
     input logic s1_axi_bready,
     input logic [ID_WIDTH-1:0] s1_axi_arid,
@@ -93,6 +96,7 @@ module lgn_iommu #(
     output logic [ID_WIDTH-1:0] s1_axi_rid,
     output logic [127:0] s1_axi_rdata,
     output logic [1:0] s1_axi_rresp,
+    output logic s1_axi_ruser,
     output logic s1_axi_rlast,
     output logic s1_axi_rvalid,
     input logic s1_axi_rready,
@@ -116,6 +120,7 @@ module lgn_iommu #(
     output logic s2_axi_wready,
     output logic [ID_WIDTH-1:0] s2_axi_bid,
     output logic [1:0] s2_axi_bresp,
+    output logic s2_axi_buser,
     output logic s2_axi_bvalid,
     input logic s2_axi_bready,
     input logic [ID_WIDTH-1:0] s2_axi_arid,
@@ -134,6 +139,7 @@ module lgn_iommu #(
     output logic [ID_WIDTH-1:0] s2_axi_rid,
     output logic [127:0] s2_axi_rdata,
     output logic [1:0] s2_axi_rresp,
+    output logic s2_axi_ruser,
     output logic s2_axi_rlast,
     output logic s2_axi_rvalid,
     input logic s2_axi_rready,
@@ -157,6 +163,7 @@ module lgn_iommu #(
     output logic s3_axi_wready,
     output logic [ID_WIDTH-1:0] s3_axi_bid,
     output logic [1:0] s3_axi_bresp,
+    output logic s3_axi_buser,
     output logic s3_axi_bvalid,
     input logic s3_axi_bready,
     input logic [ID_WIDTH-1:0] s3_axi_arid,
@@ -175,6 +182,7 @@ module lgn_iommu #(
     output logic [ID_WIDTH-1:0] s3_axi_rid,
     output logic [127:0] s3_axi_rdata,
     output logic [1:0] s3_axi_rresp,
+    output logic s3_axi_ruser,
     output logic s3_axi_rlast,
     output logic s3_axi_rvalid,
     input logic s3_axi_rready,
@@ -378,6 +386,82 @@ module lgn_iommu #(
     input logic mw_axi_rlast,
     input logic mw_axi_rvalid,
     output logic mw_axi_rready,
+    input logic s0_prq_valid,
+    output logic s0_prq_ready,
+    input logic [15:0] s0_prq_did,
+    input logic [19:0] s0_prq_pid,
+    input logic s0_prq_pid_valid,
+    input logic s0_prq_read,
+    input logic s0_prq_write,
+    input logic s0_prq_exec,
+    input logic s0_prq_priv,
+    input logic [51:0] s0_prq_addr,
+    input logic [8:0] s0_prq_group,
+    input logic s0_prq_last,
+    output logic s0_prs_valid,
+    input logic s0_prs_ready,
+    output logic [15:0] s0_prs_did,
+    output logic [19:0] s0_prs_pid,
+    output logic s0_prs_pid_valid,
+    output logic [8:0] s0_prs_group,
+    output logic [3:0] s0_prs_code,
+    input logic s1_prq_valid,
+    output logic s1_prq_ready,
+    input logic [15:0] s1_prq_did,
+    input logic [19:0] s1_prq_pid,
+    input logic s1_prq_pid_valid,
+    input logic s1_prq_read,
+    input logic s1_prq_write,
+    input logic s1_prq_exec,
+    input logic s1_prq_priv,
+    input logic [51:0] s1_prq_addr,
+    input logic [8:0] s1_prq_group,
+    input logic s1_prq_last,
+    output logic s1_prs_valid,
+    input logic s1_prs_ready,
+    output logic [15:0] s1_prs_did,
+    output logic [19:0] s1_prs_pid,
+    output logic s1_prs_pid_valid,
+    output logic [8:0] s1_prs_group,
+    output logic [3:0] s1_prs_code,
+    input logic s2_prq_valid,
+    output logic s2_prq_ready,
+    input logic [15:0] s2_prq_did,
+    input logic [19:0] s2_prq_pid,
+    input logic s2_prq_pid_valid,
+    input logic s2_prq_read,
+    input logic s2_prq_write,
+    input logic s2_prq_exec,
+    input logic s2_prq_priv,
+    input logic [51:0] s2_prq_addr,
+    input logic [8:0] s2_prq_group,
+    input logic s2_prq_last,
+    output logic s2_prs_valid,
+    input logic s2_prs_ready,
+    output logic [15:0] s2_prs_did,
+    output logic [19:0] s2_prs_pid,
+    output logic s2_prs_pid_valid,
+    output logic [8:0] s2_prs_group,
+    output logic [3:0] s2_prs_code,
+    input logic s3_prq_valid,
+    output logic s3_prq_ready,
+    input logic [15:0] s3_prq_did,
+    input logic [19:0] s3_prq_pid,
+    input logic s3_prq_pid_valid,
+    input logic s3_prq_read,
+    input logic s3_prq_write,
+    input logic s3_prq_exec,
+    input logic s3_prq_priv,
+    input logic [51:0] s3_prq_addr,
+    input logic [8:0] s3_prq_group,
+    input logic s3_prq_last,
+    output logic s3_prs_valid,
+    input logic s3_prs_ready,
+    output logic [15:0] s3_prs_did,
+    output logic [19:0] s3_prs_pid,
+    output logic s3_prs_pid_valid,
+    output logic [8:0] s3_prs_group,
+    output logic [3:0] s3_prs_code,
     input logic [11:0] apb_paddr,
     input logic apb_psel,
     input logic apb_penable,
@@ -449,6 +533,13 @@ module lgn_iommu #(
   lgn_mem_wr_if ptw_wr ();
   lgn_mem_wr_if cmdq_wr ();
   lgn_mem_wr_if fltq_wr ();
+  lgn_mem_wr_if prq_wr ();
+
+  lgn_prq_port_if prq_port[NUM_PORTS] ();
+  lgn_stream_if #(.T(xreq_t)) prq_req ();
+  lgn_prq_path_if prq_path ();
+  lgn_prgr_if prgr ();
+  lgn_pq_csr_if pq_csr ();
 
   // upstream port 0
   assign up_bus[0].aw_id = ID_W'(s0_axi_awid);
@@ -472,6 +563,7 @@ module lgn_iommu #(
   assign s0_axi_wready = up_bus[0].w_ready;
   assign s0_axi_bid = up_bus[0].b_id[ID_WIDTH-1:0];
   assign s0_axi_bresp = up_bus[0].b_resp;
+  assign s0_axi_buser = up_bus[0].b_user;
   assign s0_axi_bvalid = up_bus[0].b_valid;
   assign up_bus[0].b_ready = s0_axi_bready;
   assign up_bus[0].ar_id = ID_W'(s0_axi_arid);
@@ -490,6 +582,7 @@ module lgn_iommu #(
   assign s0_axi_rid = up_bus[0].r_id[ID_WIDTH-1:0];
   assign s0_axi_rdata = up_bus[0].r_data;
   assign s0_axi_rresp = up_bus[0].r_resp;
+  assign s0_axi_ruser = up_bus[0].r_user;
   assign s0_axi_rlast = up_bus[0].r_last;
   assign s0_axi_rvalid = up_bus[0].r_valid;
   assign up_bus[0].r_ready = s0_axi_rready;
@@ -516,6 +609,7 @@ module lgn_iommu #(
   assign s1_axi_wready = up_bus[1].w_ready;
   assign s1_axi_bid = up_bus[1].b_id[ID_WIDTH-1:0];
   assign s1_axi_bresp = up_bus[1].b_resp;
+  assign s1_axi_buser = up_bus[1].b_user;
   assign s1_axi_bvalid = up_bus[1].b_valid;
   assign up_bus[1].b_ready = s1_axi_bready;
   assign up_bus[1].ar_id = ID_W'(s1_axi_arid);
@@ -534,6 +628,7 @@ module lgn_iommu #(
   assign s1_axi_rid = up_bus[1].r_id[ID_WIDTH-1:0];
   assign s1_axi_rdata = up_bus[1].r_data;
   assign s1_axi_rresp = up_bus[1].r_resp;
+  assign s1_axi_ruser = up_bus[1].r_user;
   assign s1_axi_rlast = up_bus[1].r_last;
   assign s1_axi_rvalid = up_bus[1].r_valid;
   assign up_bus[1].r_ready = s1_axi_rready;
@@ -560,6 +655,7 @@ module lgn_iommu #(
   assign s2_axi_wready = up_bus[2].w_ready;
   assign s2_axi_bid = up_bus[2].b_id[ID_WIDTH-1:0];
   assign s2_axi_bresp = up_bus[2].b_resp;
+  assign s2_axi_buser = up_bus[2].b_user;
   assign s2_axi_bvalid = up_bus[2].b_valid;
   assign up_bus[2].b_ready = s2_axi_bready;
   assign up_bus[2].ar_id = ID_W'(s2_axi_arid);
@@ -578,6 +674,7 @@ module lgn_iommu #(
   assign s2_axi_rid = up_bus[2].r_id[ID_WIDTH-1:0];
   assign s2_axi_rdata = up_bus[2].r_data;
   assign s2_axi_rresp = up_bus[2].r_resp;
+  assign s2_axi_ruser = up_bus[2].r_user;
   assign s2_axi_rlast = up_bus[2].r_last;
   assign s2_axi_rvalid = up_bus[2].r_valid;
   assign up_bus[2].r_ready = s2_axi_rready;
@@ -604,6 +701,7 @@ module lgn_iommu #(
   assign s3_axi_wready = up_bus[3].w_ready;
   assign s3_axi_bid = up_bus[3].b_id[ID_WIDTH-1:0];
   assign s3_axi_bresp = up_bus[3].b_resp;
+  assign s3_axi_buser = up_bus[3].b_user;
   assign s3_axi_bvalid = up_bus[3].b_valid;
   assign up_bus[3].b_ready = s3_axi_bready;
   assign up_bus[3].ar_id = ID_W'(s3_axi_arid);
@@ -622,6 +720,7 @@ module lgn_iommu #(
   assign s3_axi_rid = up_bus[3].r_id[ID_WIDTH-1:0];
   assign s3_axi_rdata = up_bus[3].r_data;
   assign s3_axi_rresp = up_bus[3].r_resp;
+  assign s3_axi_ruser = up_bus[3].r_user;
   assign s3_axi_rlast = up_bus[3].r_last;
   assign s3_axi_rvalid = up_bus[3].r_valid;
   assign up_bus[3].r_ready = s3_axi_rready;
@@ -647,6 +746,7 @@ module lgn_iommu #(
   assign dn_bus[0].w_ready = m0_axi_wready;
   assign dn_bus[0].b_id = ID_W'(m0_axi_bid);
   assign dn_bus[0].b_resp = m0_axi_bresp;
+  assign dn_bus[0].b_user = 1'b0;
   assign dn_bus[0].b_valid = m0_axi_bvalid;
   assign m0_axi_bready = dn_bus[0].b_ready;
   assign m0_axi_arid = dn_bus[0].ar_id[ID_WIDTH-1:0];
@@ -665,6 +765,7 @@ module lgn_iommu #(
   assign dn_bus[0].r_id = ID_W'(m0_axi_rid);
   assign dn_bus[0].r_data = m0_axi_rdata;
   assign dn_bus[0].r_resp = m0_axi_rresp;
+  assign dn_bus[0].r_user = 1'b0;
   assign dn_bus[0].r_last = m0_axi_rlast;
   assign dn_bus[0].r_valid = m0_axi_rvalid;
   assign m0_axi_rready = dn_bus[0].r_ready;
@@ -690,6 +791,7 @@ module lgn_iommu #(
   assign dn_bus[1].w_ready = m1_axi_wready;
   assign dn_bus[1].b_id = ID_W'(m1_axi_bid);
   assign dn_bus[1].b_resp = m1_axi_bresp;
+  assign dn_bus[1].b_user = 1'b0;
   assign dn_bus[1].b_valid = m1_axi_bvalid;
   assign m1_axi_bready = dn_bus[1].b_ready;
   assign m1_axi_arid = dn_bus[1].ar_id[ID_WIDTH-1:0];
@@ -708,6 +810,7 @@ module lgn_iommu #(
   assign dn_bus[1].r_id = ID_W'(m1_axi_rid);
   assign dn_bus[1].r_data = m1_axi_rdata;
   assign dn_bus[1].r_resp = m1_axi_rresp;
+  assign dn_bus[1].r_user = 1'b0;
   assign dn_bus[1].r_last = m1_axi_rlast;
   assign dn_bus[1].r_valid = m1_axi_rvalid;
   assign m1_axi_rready = dn_bus[1].r_ready;
@@ -733,6 +836,7 @@ module lgn_iommu #(
   assign dn_bus[2].w_ready = m2_axi_wready;
   assign dn_bus[2].b_id = ID_W'(m2_axi_bid);
   assign dn_bus[2].b_resp = m2_axi_bresp;
+  assign dn_bus[2].b_user = 1'b0;
   assign dn_bus[2].b_valid = m2_axi_bvalid;
   assign m2_axi_bready = dn_bus[2].b_ready;
   assign m2_axi_arid = dn_bus[2].ar_id[ID_WIDTH-1:0];
@@ -751,6 +855,7 @@ module lgn_iommu #(
   assign dn_bus[2].r_id = ID_W'(m2_axi_rid);
   assign dn_bus[2].r_data = m2_axi_rdata;
   assign dn_bus[2].r_resp = m2_axi_rresp;
+  assign dn_bus[2].r_user = 1'b0;
   assign dn_bus[2].r_last = m2_axi_rlast;
   assign dn_bus[2].r_valid = m2_axi_rvalid;
   assign m2_axi_rready = dn_bus[2].r_ready;
@@ -776,6 +881,7 @@ module lgn_iommu #(
   assign dn_bus[3].w_ready = m3_axi_wready;
   assign dn_bus[3].b_id = ID_W'(m3_axi_bid);
   assign dn_bus[3].b_resp = m3_axi_bresp;
+  assign dn_bus[3].b_user = 1'b0;
   assign dn_bus[3].b_valid = m3_axi_bvalid;
   assign m3_axi_bready = dn_bus[3].b_ready;
   assign m3_axi_arid = dn_bus[3].ar_id[ID_WIDTH-1:0];
@@ -794,6 +900,7 @@ module lgn_iommu #(
   assign dn_bus[3].r_id = ID_W'(m3_axi_rid);
   assign dn_bus[3].r_data = m3_axi_rdata;
   assign dn_bus[3].r_resp = m3_axi_rresp;
+  assign dn_bus[3].r_user = 1'b0;
   assign dn_bus[3].r_last = m3_axi_rlast;
   assign dn_bus[3].r_valid = m3_axi_rvalid;
   assign m3_axi_rready = dn_bus[3].r_ready;
@@ -817,6 +924,7 @@ module lgn_iommu #(
   assign walk_bus.w_ready = mw_axi_wready;
   assign walk_bus.b_id = mw_axi_bid;
   assign walk_bus.b_resp = mw_axi_bresp;
+  assign walk_bus.b_user = 1'b0;
   assign walk_bus.b_valid = mw_axi_bvalid;
   assign mw_axi_bready = walk_bus.b_ready;
   assign mw_axi_arid = walk_bus.ar_id;
@@ -832,9 +940,91 @@ module lgn_iommu #(
   assign walk_bus.r_id = mw_axi_rid;
   assign walk_bus.r_data = mw_axi_rdata;
   assign walk_bus.r_resp = mw_axi_rresp;
+  assign walk_bus.r_user = 1'b0;
   assign walk_bus.r_last = mw_axi_rlast;
   assign walk_bus.r_valid = mw_axi_rvalid;
   assign mw_axi_rready = walk_bus.r_ready;
+
+  // page-request channels
+  assign prq_port[0].req_valid = s0_prq_valid;
+  assign s0_prq_ready = prq_port[0].req_ready;
+  assign prq_port[0].req.did = s0_prq_did;
+  assign prq_port[0].req.pid = s0_prq_pid;
+  assign prq_port[0].req.pid_valid = s0_prq_pid_valid;
+  assign prq_port[0].req.read = s0_prq_read;
+  assign prq_port[0].req.write = s0_prq_write;
+  assign prq_port[0].req.exec = s0_prq_exec;
+  assign prq_port[0].req.priv = s0_prq_priv;
+  assign prq_port[0].req.page = s0_prq_addr;
+  assign prq_port[0].req.group = s0_prq_group;
+  assign prq_port[0].req.last = s0_prq_last;
+  assign s0_prs_valid = prq_port[0].rsp_valid;
+  assign prq_port[0].rsp_ready = s0_prs_ready;
+  assign s0_prs_did = prq_port[0].rsp.did;
+  assign s0_prs_pid = prq_port[0].rsp.pid;
+  assign s0_prs_pid_valid = prq_port[0].rsp.pid_valid;
+  assign s0_prs_group = prq_port[0].rsp.group;
+  assign s0_prs_code = prq_port[0].rsp.code;
+
+  assign prq_port[1].req_valid = s1_prq_valid;
+  assign s1_prq_ready = prq_port[1].req_ready;
+  assign prq_port[1].req.did = s1_prq_did;
+  assign prq_port[1].req.pid = s1_prq_pid;
+  assign prq_port[1].req.pid_valid = s1_prq_pid_valid;
+  assign prq_port[1].req.read = s1_prq_read;
+  assign prq_port[1].req.write = s1_prq_write;
+  assign prq_port[1].req.exec = s1_prq_exec;
+  assign prq_port[1].req.priv = s1_prq_priv;
+  assign prq_port[1].req.page = s1_prq_addr;
+  assign prq_port[1].req.group = s1_prq_group;
+  assign prq_port[1].req.last = s1_prq_last;
+  assign s1_prs_valid = prq_port[1].rsp_valid;
+  assign prq_port[1].rsp_ready = s1_prs_ready;
+  assign s1_prs_did = prq_port[1].rsp.did;
+  assign s1_prs_pid = prq_port[1].rsp.pid;
+  assign s1_prs_pid_valid = prq_port[1].rsp.pid_valid;
+  assign s1_prs_group = prq_port[1].rsp.group;
+  assign s1_prs_code = prq_port[1].rsp.code;
+
+  assign prq_port[2].req_valid = s2_prq_valid;
+  assign s2_prq_ready = prq_port[2].req_ready;
+  assign prq_port[2].req.did = s2_prq_did;
+  assign prq_port[2].req.pid = s2_prq_pid;
+  assign prq_port[2].req.pid_valid = s2_prq_pid_valid;
+  assign prq_port[2].req.read = s2_prq_read;
+  assign prq_port[2].req.write = s2_prq_write;
+  assign prq_port[2].req.exec = s2_prq_exec;
+  assign prq_port[2].req.priv = s2_prq_priv;
+  assign prq_port[2].req.page = s2_prq_addr;
+  assign prq_port[2].req.group = s2_prq_group;
+  assign prq_port[2].req.last = s2_prq_last;
+  assign s2_prs_valid = prq_port[2].rsp_valid;
+  assign prq_port[2].rsp_ready = s2_prs_ready;
+  assign s2_prs_did = prq_port[2].rsp.did;
+  assign s2_prs_pid = prq_port[2].rsp.pid;
+  assign s2_prs_pid_valid = prq_port[2].rsp.pid_valid;
+  assign s2_prs_group = prq_port[2].rsp.group;
+  assign s2_prs_code = prq_port[2].rsp.code;
+
+  assign prq_port[3].req_valid = s3_prq_valid;
+  assign s3_prq_ready = prq_port[3].req_ready;
+  assign prq_port[3].req.did = s3_prq_did;
+  assign prq_port[3].req.pid = s3_prq_pid;
+  assign prq_port[3].req.pid_valid = s3_prq_pid_valid;
+  assign prq_port[3].req.read = s3_prq_read;
+  assign prq_port[3].req.write = s3_prq_write;
+  assign prq_port[3].req.exec = s3_prq_exec;
+  assign prq_port[3].req.priv = s3_prq_priv;
+  assign prq_port[3].req.page = s3_prq_addr;
+  assign prq_port[3].req.group = s3_prq_group;
+  assign prq_port[3].req.last = s3_prq_last;
+  assign s3_prs_valid = prq_port[3].rsp_valid;
+  assign prq_port[3].rsp_ready = s3_prs_ready;
+  assign s3_prs_did = prq_port[3].rsp.did;
+  assign s3_prs_pid = prq_port[3].rsp.pid;
+  assign s3_prs_pid_valid = prq_port[3].rsp.pid_valid;
+  assign s3_prs_group = prq_port[3].rsp.group;
+  assign s3_prs_code = prq_port[3].rsp.code;
 
   // register port
   assign apb_bus.paddr = apb_paddr;
@@ -923,6 +1113,8 @@ module lgn_iommu #(
       .marker_in(marker),
       .pin_rsp  (pin_rsp),
       .fault    (fault_bus),
+      .prq_req  (prq_req),
+      .prq_path (prq_path),
       .busy_o   (arb_busy)
   );
 
@@ -1005,6 +1197,7 @@ module lgn_iommu #(
       .op_out      (cmd_op),
       .marker_out  (marker),
       .pin_rsp_in  (pin_rsp),
+      .prgr_out    (prgr),
       .sync        (sync_bus),
       .hold_i      (cmdq_hold),
       .flush_req_i (flush_req),
@@ -1032,6 +1225,7 @@ module lgn_iommu #(
       .ptw_wr (ptw_wr),
       .cmdq_wr(cmdq_wr),
       .fltq_wr(fltq_wr),
+      .prq_wr (prq_wr),
       .mem    (walk_bus),
       .busy_o (mem_busy)
   );
@@ -1043,10 +1237,34 @@ module lgn_iommu #(
       .cfg       (cfg_bus),
       .cq        (cq_csr),
       .fq        (fq_csr),
+      .pq        (pq_csr),
       .perf      (perf_bus),
       .quiesced_i(quiesced),
       .irq_o     (irq_o)
   );
+
+  // page-request unit
+  logic prq_busy;
+  logic prq_pending;
+  logic prq_valid;
+
+  lgn_prq u_prq (
+      .clk_i    (unit_clk[GU_PRQ]),
+      .rst_ni   (rst_ni),
+      .ports    (prq_port),
+      .req_out  (prq_req),
+      .path_in  (prq_path),
+      .prgr_in  (prgr),
+      .mem_wr   (prq_wr),
+      .csr      (pq_csr),
+      .sync     (sync_bus),
+      .perf     (perf_bus),
+      .hold_i   (tbu_hold),
+      .pending_o(prq_pending),
+      .busy_o   (prq_busy)
+  );
+
+  assign prq_valid = s0_prq_valid | s1_prq_valid | s2_prq_valid | s3_prq_valid;
 
   // busy flags and arriving valids for the clock enables
   assign unit_busy[GU_ARB] = arb_busy;
@@ -1057,9 +1275,10 @@ module lgn_iommu #(
   assign unit_busy[GU_CMDQ] = cmdq_busy;
   assign unit_busy[GU_FLTQ] = fltq_busy;
   assign unit_busy[GU_MEM] = mem_busy;
+  assign unit_busy[GU_PRQ] = prq_busy;
 
   assign unit_wake[GU_ARB] = tlb_rsp.valid | ptw_rsp.valid | marker.valid | credit.valid |
-      (|tbu_req_valid);
+      (|tbu_req_valid) | prq_req.valid;
 
   assign unit_wake[GU_CTX] = arb_req.valid | cmd_op.valid | pred_update.valid | ctx_rd.rsp_valid;
   assign unit_wake[GU_TLB] = pipe_op.valid | tlb_fill.valid;
@@ -1069,8 +1288,10 @@ module lgn_iommu #(
       cmdq_rd.rsp_valid | cmdq_wr.rsp_valid;
   assign unit_wake[GU_FLTQ] = fault_bus.valid | fltq_wr.rsp_valid | fq_csr.msi_send;
   assign unit_wake[GU_MEM] = ptw_rd.req_valid | ctx_rd.req_valid | cmdq_rd.req_valid |
-      ptw_wr.req_valid | cmdq_wr.req_valid | fltq_wr.req_valid | walk_bus.r_valid |
-      walk_bus.b_valid;
+      ptw_wr.req_valid | cmdq_wr.req_valid | fltq_wr.req_valid | prq_wr.req_valid |
+      walk_bus.r_valid | walk_bus.b_valid;
+  assign unit_wake[GU_PRQ] = prq_valid | prq_path.outcome_valid | prq_path.inval_valid |
+      prgr.valid | prq_wr.rsp_valid | pq_csr.msi_send;
 
   // power controller
   lgn_pwr_ctrl u_pwr_ctrl (
@@ -1089,6 +1310,8 @@ module lgn_iommu #(
       .upstream_addr_valid_i(upstream_addr_valid),
       .apb_select_i         (apb_psel),
       .cmdq_pending_i       (cmdq_pending),
+      .prq_pending_i        (prq_pending),
+      .prq_valid_i          (prq_valid),
       .tbu_hold_o           (tbu_hold),
       .cmdq_hold_o          (cmdq_hold),
       .flush_req_o          (flush_req),

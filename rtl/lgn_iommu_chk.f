@@ -16,3 +16,4 @@ rtl/common/lgn_rr_arb_formal_chk.sv
 -f rtl/fltq/fltq_chk.f
 -f rtl/regs/regs_chk.f
 -f rtl/pwr_ctrl/pwr_ctrl_chk.f
+-f rtl/prq/prq_chk.f

@@ -11,6 +11,9 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'aw_atop'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'ar_qos'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'ar_region'*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'ar_user'*"
+// RUSER and BUSER carry the page-request hint upstream only, so the downstream and walker ports leave them unread
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'r_user'*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/if/lgn_axi_if.sv" -match "*'b_user'*"
 // package constants that only the testbenches use
 lint_off -rule UNUSEDPARAM -file "rtl/lgn_pkg.sv" -match "*'MEM_RD_BEATS'*"
 lint_off -rule UNUSEDPARAM -file "rtl/lgn_pkg.sv" -match "*'AXI_RESP_OKAY'*"
@@ -35,3 +38,5 @@ lint_off -rule VARHIDDEN -file "rtl/*" -match "*upper scope: 'WALK_QUEUE_DEPTH'"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ptw/lgn_ptw_formal_chk.sv" -match "*Bits of*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/ctx_cache/lgn_ctx_cache_formal_chk.sv" -match "*Bits of*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/main_tlb/lgn_main_tlb_formal_chk.sv" -match "*Bits of*"
+// the look-ahead's own slot of an early PRGR is read by the checker and the proofs, the offer marks its registered copy
+lint_off -rule UNUSEDSIGNAL -file "rtl/cmdq/lgn_cmdq_fetch.sv" -match "*'prgr_slot'*"
