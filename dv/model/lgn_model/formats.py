@@ -59,6 +59,7 @@ class Opcode(IntEnum):
     PIN = 0x07
     RESUME = 0x08
     SYNC = 0x09
+    PRGR = 0x0A
 
 
 class CommandError(IntEnum):
@@ -123,6 +124,7 @@ class DeviceContext:
     s1_root_ppn: int = 0
     s2_root_ppn: int = 0
     pt_ppn: int = 0
+    pre: bool = False
     reserved_words: tuple = (0, 0, 0, 0, 0, 0, 0, 0)
 
     def encode(self):
@@ -139,6 +141,7 @@ class DeviceContext:
             | (self.pt_size & 0x1F) << 11
             | (self.vmid & 0xFFFF) << 16
             | (self.asid & 0xFFFF) << 32
+            | int(self.pre) << 48
         )
         words = [dw0, self.s1_root_ppn, self.s2_root_ppn, self.pt_ppn, 0, 0, 0, 0]
         return [w | r for w, r in zip(words, self.reserved_words)]
@@ -162,9 +165,10 @@ class DeviceContext:
             s1_root_ppn=bits(words[1], 35, 0),
             s2_root_ppn=bits(words[2], 35, 0),
             pt_ppn=bits(words[3], 35, 0),
+            pre=bool(bits(dw0, 48, 48)),
         )
         context.reserved_words = (
-            dw0 & field_mask(63, 48),
+            dw0 & field_mask(63, 49),
             words[1] & field_mask(63, 36),
             words[2] & field_mask(63, 36),
             words[3] & field_mask(63, 36),
@@ -220,7 +224,9 @@ COMMAND_FIELDS = {
     Opcode.PIN: (field_mask(9, 0) | field_mask(51, 16), field_mask(63, 12)),
     Opcode.RESUME: (field_mask(8, 0) | field_mask(21, 16), 0),
     Opcode.SYNC: (field_mask(9, 0) | field_mask(63, 32), field_mask(47, 2)),
+    Opcode.PRGR: (field_mask(10, 0) | field_mask(60, 12), 0),
 }
+PRGR_CODES = (0, 1, 15)
 
 
 @dataclass
@@ -240,6 +246,9 @@ class Command:
     irq: bool = False
     msi_data: int = 0
     msi_address: int = 0
+    port: int = 0
+    group: int = 0
+    code: int = 0
     extra_bits: tuple = (0, 0)
 
     def encode(self):
@@ -267,6 +276,9 @@ class Command:
         elif op == Opcode.SYNC:
             dw0 |= int(self.msi) << 8 | int(self.irq) << 9 | (self.msi_data & MASK64 >> 32) << 32
             dw1 = self.msi_address & field_mask(47, 2)
+        elif op == Opcode.PRGR:
+            dw0 |= (self.port & 3) << 8 | int(self.pid_valid) << 10 | (self.code & 0xF) << 12
+            dw0 |= (self.did & 0xFFFF) << 16 | (self.pid & 0xFFFFF) << 32 | (self.group & 0x1FF) << 52
         return [dw0 | self.extra_bits[0], dw1 | self.extra_bits[1]]
 
     @classmethod
@@ -279,7 +291,8 @@ class Command:
         command.asid = bits(dw0, 47, 32)
         command.pid = bits(dw0, 51, 32)
         command.asid_valid = bool(bits(dw0, 8, 8))
-        command.pid_valid = bool(bits(dw0, 9 if op == Opcode.PIN else 8, 9 if op == Opcode.PIN else 8))
+        pid_valid_bit = {Opcode.PIN: 9, Opcode.PRGR: 10}.get(op, 8)
+        command.pid_valid = bool(bits(dw0, pid_valid_bit, pid_valid_bit))
         command.write = bool(bits(dw0, 8, 8))
         command.retry = bool(bits(dw0, 8, 8))
         command.msi = bool(bits(dw0, 8, 8))
@@ -288,6 +301,9 @@ class Command:
         command.msi_data = bits(dw0, 63, 32)
         command.address = dw1 & field_mask(63, 12)
         command.msi_address = dw1 & field_mask(47, 2)
+        command.port = bits(dw0, 9, 8)
+        command.code = bits(dw0, 15, 12)
+        command.group = bits(dw0, 60, 52)
         command.extra_bits = (dw0, dw1)
         return command
 
@@ -296,6 +312,8 @@ class Command:
             return False
         mask0, mask1 = COMMAND_FIELDS[Opcode(self.opcode)]
         dw0, dw1 = self.extra_bits
+        if self.opcode == Opcode.PRGR and bits(dw0, 15, 12) not in PRGR_CODES:
+            return False
         return not (dw0 & ~mask0 & MASK64) and not (dw1 & ~mask1 & MASK64)
 
 
@@ -401,12 +419,23 @@ class Reg(IntEnum):
     PWR_CTRL = 0x080
     PWR_STATUS = 0x084
     RESUME = 0x088
+    PQ_BASE_LO = 0x090
+    PQ_BASE_HI = 0x094
+    PQ_SIZE = 0x098
+    PQ_HEAD = 0x09C
+    PQ_TAIL = 0x0A0
+    PQ_CTRL = 0x0A4
+    PQ_STATUS = 0x0A8
+    PQ_MSI_ADDR_LO = 0x0AC
+    PQ_MSI_ADDR_HI = 0x0B0
+    PQ_MSI_DATA = 0x0B4
 
 
 ID_VALUE = 0x4C474E01
-CAP_VALUE = 4 | 1 << 4 | 1 << 5 | 1 << 6 | 1 << 7 | 1 << 8 | 8 << 16
+CAP_PRI = 1 << 9
+CAP_VALUE = 4 | 1 << 4 | 1 << 5 | 1 << 6 | 1 << 7 | 1 << 8 | CAP_PRI | 8 << 16
 VERSION_MAJOR = 1
-VERSION_MINOR = 0
+VERSION_MINOR = 1
 VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 
 
@@ -432,7 +461,7 @@ REGISTERS = {
     Reg.CQ_HEAD: RegisterSpec(0x02C, "RO", 0, 0),
     Reg.CQ_TAIL: RegisterSpec(0x030, "RW", 0xFFF, 0),
     Reg.CQ_CTRL: RegisterSpec(0x034, "RW", 0x1, 0),
-    Reg.CQ_STATUS: RegisterSpec(0x038, "RW1C", 0x2, 0),
+    Reg.CQ_STATUS: RegisterSpec(0x038, "RW1C", 0x2 | 1 << 10, 0),
     Reg.FQ_BASE_LO: RegisterSpec(0x040, "RW", field_mask(31, 12), 0),
     Reg.FQ_BASE_HI: RegisterSpec(0x044, "RW", 0xFFFF, 0),
     Reg.FQ_SIZE: RegisterSpec(0x048, "RW", 0xF, 0),
@@ -440,14 +469,24 @@ REGISTERS = {
     Reg.FQ_TAIL: RegisterSpec(0x050, "RO", 0, 0),
     Reg.FQ_CTRL: RegisterSpec(0x054, "RW", 0x3, 0),
     Reg.FQ_STATUS: RegisterSpec(0x058, "W1C", 0x3, 0),
-    Reg.IRQ_STATUS: RegisterSpec(0x060, "W1C", 0x1F, 0),
-    Reg.IRQ_ENABLE: RegisterSpec(0x064, "RW", 0x1F, 0),
+    Reg.IRQ_STATUS: RegisterSpec(0x060, "W1C", 0x1FF, 0),
+    Reg.IRQ_ENABLE: RegisterSpec(0x064, "RW", 0x1FF, 0),
     Reg.FQ_MSI_ADDR_LO: RegisterSpec(0x068, "RW", field_mask(31, 2), 0),
     Reg.FQ_MSI_ADDR_HI: RegisterSpec(0x06C, "RW", 0xFFFF, 0),
     Reg.FQ_MSI_DATA: RegisterSpec(0x070, "RW", MASK64 >> 32, 0),
     Reg.PWR_CTRL: RegisterSpec(0x080, "RW", 0xFF01, 16 << 8),
     Reg.PWR_STATUS: RegisterSpec(0x084, "RO", 0, 0),
     Reg.RESUME: RegisterSpec(0x088, "WO", field_mask(13, 8) | 1, 0),
+    Reg.PQ_BASE_LO: RegisterSpec(0x090, "RW", field_mask(31, 12), 0),
+    Reg.PQ_BASE_HI: RegisterSpec(0x094, "RW", 0xFFFF, 0),
+    Reg.PQ_SIZE: RegisterSpec(0x098, "RW", 0xF, 0),
+    Reg.PQ_HEAD: RegisterSpec(0x09C, "RW", 0xFFF, 0),
+    Reg.PQ_TAIL: RegisterSpec(0x0A0, "RO", 0, 0),
+    Reg.PQ_CTRL: RegisterSpec(0x0A4, "RW", 0x3, 0),
+    Reg.PQ_STATUS: RegisterSpec(0x0A8, "RW1C", 0x3, 0),
+    Reg.PQ_MSI_ADDR_LO: RegisterSpec(0x0AC, "RW", field_mask(31, 2), 0),
+    Reg.PQ_MSI_ADDR_HI: RegisterSpec(0x0B0, "RW", 0xFFFF, 0),
+    Reg.PQ_MSI_DATA: RegisterSpec(0x0B4, "RW", MASK64 >> 32, 0),
 }
 
 
@@ -457,6 +496,98 @@ class Irq(IntEnum):
     FAULT = 1 << 2
     FQ_OVF = 1 << 3
     FQ_WERR = 1 << 4
+    PRQ = 1 << 5
+    PQ_OVF = 1 << 6
+    PQ_WERR = 1 << 7
+    PRGR_FULL = 1 << 8
+
+
+CQ_STATUS_PRGR_FULL = 1 << 10
+PQ_STATUS_OVF = 1 << 0
+PQ_STATUS_WERR = 1 << 1
+PQ_STATUS_BUSY = 1 << 2
+
+
+# page requests
+PAGE_RECORD_BYTES = 32
+
+
+class ResponseCode(IntEnum):
+    SUCCESS = 0
+    INVALID = 1
+    FAILURE = 15
+
+
+@dataclass(frozen=True)
+class PageRequest:
+    did: int
+    page: int
+    pid: int = 0
+    pid_valid: bool = False
+    read: bool = True
+    write: bool = False
+    exec: bool = False
+    priv: bool = False
+    group: int = 0
+    last: bool = True
+
+    def record(self, port):
+        dw0 = (
+            int(self.read)
+            | int(self.write) << 1
+            | int(self.exec) << 2
+            | int(self.priv) << 3
+            | int(self.last) << 4
+            | int(self.pid_valid) << 5
+            | (port & 3) << 8
+            | (self.did & 0xFFFF) << 16
+            | (self.pid & 0xFFFFF) << 32
+            | (self.group & 0x1FF) << 52
+        )
+        return [dw0, (self.page & ((1 << 52) - 1)) << 12, 0, 0]
+
+    def response(self, code):
+        # an answer without a valid process ID carries process ID 0
+        pid = self.pid if self.pid_valid else 0
+        return PageResponse(self.did, pid, self.pid_valid, self.group, int(code))
+
+    @classmethod
+    def from_record(cls, words):
+        dw0 = words[0]
+        request = cls(
+            did=bits(dw0, 31, 16),
+            page=words[1] >> 12,
+            pid=bits(dw0, 51, 32),
+            pid_valid=bool(bits(dw0, 5, 5)),
+            read=bool(bits(dw0, 0, 0)),
+            write=bool(bits(dw0, 1, 1)),
+            exec=bool(bits(dw0, 2, 2)),
+            priv=bool(bits(dw0, 3, 3)),
+            group=bits(dw0, 60, 52),
+            last=bool(bits(dw0, 4, 4)),
+        )
+        return bits(dw0, 9, 8), request
+
+
+def page_record_reserved_bits(words):
+    return (words[0] & (field_mask(7, 6) | field_mask(15, 10) | field_mask(63, 61))) | (words[1] & 0xFFF) | words[2] | words[3]
+
+
+@dataclass(frozen=True)
+class PageResponse:
+    did: int
+    pid: int
+    pid_valid: bool
+    group: int
+    code: int
+
+    @classmethod
+    def from_command(cls, command):
+        pid = command.pid if command.pid_valid else 0
+        return cls(command.did, pid, command.pid_valid, command.group, command.code)
+
+    def matches(self, seen):
+        return self == seen
 
 
 @dataclass

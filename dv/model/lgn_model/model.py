@@ -12,6 +12,7 @@ from .formats import (
     PTE_V,
     PTE_W,
     PTE_X,
+    CQ_STATUS_PRGR_FULL,
     REGISTERS,
     Access,
     Cause,
@@ -32,6 +33,7 @@ from .formats import (
 )
 from .counters import PortCounters
 from .memory import BusError, VersionedMemory
+from .page_requests import PRQ_AUTO, PRQ_RECORD, PageRequestUnit
 from .walk import (
     GIB,
     SV39,
@@ -45,11 +47,12 @@ from .walk import (
 )
 
 PERF_FIRST = 0x100
-PERF_LAST = 0x138
+PERF_LAST = 0x140
 HELD_PAGES = 32
 HELD_CONTEXTS = 4
 REGISTER_OFFSETS = {int(reg) for reg in Reg}
 WALKER_CAUSES = {Cause.S1_PAGE_FAULT, Cause.GUEST_PAGE_FAULT, Cause.ACCESS_FAULT}
+PAGE_REQUEST_CAUSES = {Cause.S1_PAGE_FAULT, Cause.GUEST_PAGE_FAULT}
 
 
 @dataclass(frozen=True)
@@ -68,6 +71,7 @@ class Context:
     s2_format: object
     s1_root: int
     s2_root: int
+    pre: bool = False
 
     @property
     def kind(self):
@@ -102,6 +106,7 @@ class Outcome:
     events: tuple = ()
     restarts: tuple = ()
     epoch: int = 0
+    hint: bool = False
 
     @property
     def fault(self):
@@ -113,7 +118,7 @@ class Outcome:
 
     def signature(self):
         if self.fault:
-            return ("fault", self.cause, self.record, self.stallable)
+            return ("fault", self.cause, self.record, self.stallable, self.hint)
         return ("ok", self.pa)
 
     def __str__(self):
@@ -185,6 +190,7 @@ class IommuModel:
         self.held_pages = {}
         self.held_contexts = {}
         self.walked_vmids = set()
+        self.page_requests = PageRequestUnit(self)
 
     @property
     def dir_mode(self):
@@ -217,7 +223,9 @@ class IommuModel:
             return 0, False
         if reg == Reg.CQ_STATUS:
             value = int(self.cq_error != 0) << 1 | self.cq_error << 4 | self.pin_status << 8
-            return value, False
+            return value | self.page_requests.cq_status_bits(), False
+        if reg == Reg.PQ_STATUS:
+            return self.page_requests.status(), False
         if reg == Reg.FQ_STATUS:
             return int(self.fq_overflow) | int(self.fq_write_error) << 1, False
         if reg == Reg.IRQ_STATUS:
@@ -233,12 +241,17 @@ class IommuModel:
             return True
         if offset >= PERF_FIRST:
             self.port_counters.clear(offset)
+            if offset in self.page_requests.counters:
+                self.page_requests.counters[offset] = 0
             return False
         reg = Reg(offset)
         spec = REGISTERS[reg]
         if spec.access == "RO":
             return True
-        if reg in (Reg.CQ_SIZE, Reg.FQ_SIZE) and value & 0xF > 12:
+        if reg in (Reg.CQ_SIZE, Reg.FQ_SIZE, Reg.PQ_SIZE) and value & 0xF > 12:
+            return False
+        pages = self.page_requests
+        if reg in (Reg.PQ_BASE_LO, Reg.PQ_BASE_HI, Reg.PQ_SIZE) and (pages.enabled or pages.busy):
             return False
         if reg in (Reg.CQ_BASE_LO, Reg.CQ_BASE_HI, Reg.CQ_SIZE) and self.registers[Reg.CQ_CTRL] & 1:
             return False
@@ -248,6 +261,10 @@ class IommuModel:
             self.registers[Reg.CQ_HEAD] = 0
         if reg == Reg.FQ_CTRL and value & 1 and not self.registers[reg] & 1:
             self.registers[Reg.FQ_TAIL] = 0
+        if reg == Reg.PQ_CTRL and value & 1 and not self.registers[reg] & 1:
+            self.registers[Reg.PQ_TAIL] = 0
+        if reg == Reg.PQ_CTRL and not value & 1 and self.registers[reg] & 1:
+            pages.disabled()
         if reg == Reg.CTRL:
             current = self.registers[reg]
             dir_mode = value & 3 if value & 3 != 3 else current & 3
@@ -255,9 +272,14 @@ class IommuModel:
             self.registers[reg] = dir_mode | distance << 4
             return False
         if reg == Reg.CQ_STATUS:
+            if value & CQ_STATUS_PRGR_FULL:
+                pages.prgr_full = False
             if value & 2 and self.cq_error:
                 self.cq_error = 0
                 self.process_commands()
+            return False
+        if reg == Reg.PQ_STATUS:
+            pages.write_status(value)
             return False
         if reg == Reg.FQ_STATUS:
             if value & 1:
@@ -269,7 +291,10 @@ class IommuModel:
             self.irq_status &= ~value
             if self.fault_msi_blocked and not self.fault_bits():
                 self.fault_msi_blocked = False
+            if pages.msi_blocked and not pages.queue_bits():
+                pages.msi_blocked = False
             self.track_fault_msi()
+            pages.track_msi()
             return False
         if reg == Reg.RESUME:
             self.resume(bits(value, 13, 8), bool(value & 1))
@@ -279,11 +304,14 @@ class IommuModel:
             self.process_commands()
         if reg in (Reg.IRQ_ENABLE, Reg.FQ_CTRL):
             self.track_fault_msi()
+        if reg in (Reg.IRQ_ENABLE, Reg.PQ_CTRL):
+            pages.track_msi()
         return False
 
     def raise_irq(self, bit):
         self.irq_status |= bit
         self.track_fault_msi()
+        self.page_requests.track_msi()
 
     # per-port counters
 
@@ -293,6 +321,8 @@ class IommuModel:
         return self.port_counters.handshake(port, write, access, allowed)
 
     def predicted_counter(self, offset):
+        if offset in (PRQ_RECORD, PRQ_AUTO):
+            return self.page_requests.counters[offset]
         return self.port_counters.value(offset)
 
     # fault-queue interrupt as MSI
@@ -320,6 +350,8 @@ class IommuModel:
         wired = self.irq_status & self.registers[Reg.IRQ_ENABLE]
         if self.registers[Reg.FQ_CTRL] & 2:
             wired &= ~(Irq.FAULT | Irq.FQ_OVF | Irq.FQ_WERR)
+        if self.registers[Reg.PQ_CTRL] & 2:
+            wired &= ~(Irq.PRQ | Irq.PQ_OVF | Irq.PQ_WERR)
         return bool(wired)
 
     # software stores open a new epoch once the current one has been used
@@ -401,6 +433,7 @@ class IommuModel:
             s2_format=s2_format,
             s1_root=s1_root,
             s2_root=context.s2_root_ppn,
+            pre=context.pre,
         )
 
     # one translation at one epoch
@@ -409,8 +442,10 @@ class IommuModel:
         pide = bool(getattr(context, "pide", False))
         suppress = bool(getattr(context, "suppress", False))
         stall = bool(getattr(context, "stall", False))
+        # a page fault of a PRE context goes back to the device as a hint instead of a record
+        hint = bool(getattr(context, "pre", False)) and cause in PAGE_REQUEST_CAUSES
         record = None
-        if not suppress:
+        if not suppress and not hint:
             record = FaultRecord(
                 cause=cause,
                 write=access.write,
@@ -442,6 +477,7 @@ class IommuModel:
             kind=kind,
             vmid=vmid,
             asid=asid,
+            hint=hint,
         )
 
     def translate_with(self, access, context, epoch, cached_epoch=None, interference=None, reuse=False):
@@ -542,6 +578,21 @@ class IommuModel:
         return self.translate_with(access, context, epoch, interference=interference, reuse=reuse)
 
     # legal answers while caches may hold older state
+
+    def legal_contexts(self, did, pid):
+        """Every context resolution the context cache may give now: the current one and older valid ones not yet invalidated."""
+        now = self.seal()
+        done = self.completed_invalidations()
+        access = Access(0, did=did, pid=pid)
+        covering = [inval for inval in done if self.covers_context(inval.command, access)]
+        contexts = [self.read_context(did, pid, now)]
+        for epoch in range(self.floor_epoch, now):
+            if any(inval.epoch > epoch for inval in covering):
+                continue
+            context = self.read_context(did, pid, epoch)
+            if isinstance(context, Context):
+                contexts.append(context)
+        return contexts
 
     def completed_invalidations(self):
         done = [sync.order for sync in self.syncs if sync.completed]
@@ -695,6 +746,8 @@ class IommuModel:
         if op == Opcode.PIN:
             self.pin_status = self.pin(command)
             return ("pin", self.pin_status)
+        if op == Opcode.PRGR:
+            return ("prgr", self.page_requests.prgr(command))
         raise AssertionError(op)
 
     def sync_completed(self, index=None):

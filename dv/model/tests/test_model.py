@@ -92,7 +92,7 @@ def test_bypass_and_its_address_check(setup):
         (DeviceContext(mode=Mode.NESTED, s2_root_ppn=0x10002), Cause.CTX_MISCONFIG),
         (DeviceContext(mode=Mode.S2, s2_root_ppn=0x10001), Cause.CTX_MISCONFIG),
         (DeviceContext(mode=Mode.S1, reserved_words=(0, 0, 0, 0, 1, 0, 0, 0)), Cause.CTX_MISCONFIG),
-        (DeviceContext(mode=Mode.S1, reserved_words=(1 << 48, 0, 0, 0, 0, 0, 0, 0)), Cause.CTX_MISCONFIG),
+        (DeviceContext(mode=Mode.S1, reserved_words=(1 << 49, 0, 0, 0, 0, 0, 0, 0)), Cause.CTX_MISCONFIG),
         (DeviceContext(mode=Mode.FAULT_ALL), Cause.FAULT_ALL),
         (DeviceContext(mode=Mode.S1, pide=True, pt_size=1), Cause.PT_INVALID),
     ],
@@ -211,7 +211,7 @@ def test_command_encoding():
         ([0x0000_0007_0003_0101, 0x8040_3001], False),
         ([0x0001_0000_0000_0001, 0], False),
         ([0x0000_0000_0000_0106, 0], False),
-        ([0x0000_0000_0000_000A, 0], False),
+        ([0x0000_0000_0000_000B, 0], False),
         ([0x0000_0000_0000_0000, 0], False),
         ([0x0000_0000_0000_0009, 0x1_0000_0000_0000], False),
         ([0x0000_0000_0000_0009, 0x9000_0002], False),
@@ -497,13 +497,13 @@ def test_stalled_record_and_resume(setup):
 def test_register_reset_values_and_access():
     model = IommuModel()
     assert model.read_register(Reg.ID) == (0x4C47_4E01, False)
-    assert model.read_register(Reg.CAP) == (0x8_01F4, False)
-    assert model.read_register(Reg.VERSION) == (0x100, False)
+    assert model.read_register(Reg.CAP) == (0x8_03F4, False)
+    assert model.read_register(Reg.VERSION) == (0x101, False)
     assert model.read_register(Reg.CTRL) == (0x10, False)
     assert model.read_register(Reg.PWR_CTRL) == (0x1000, False)
     assert model.write_register(Reg.ID, 0) is True
     assert model.write_register(Reg.VERSION, 0xFFFF_FFFF) is True
-    assert model.read_register(Reg.VERSION) == (0x100, False)
+    assert model.read_register(Reg.VERSION) == (0x101, False)
     assert model.write_register(Reg.CQ_HEAD, 1) is True
     assert model.read_register(0x018) == (0, True)
     assert model.write_register(0x0FC, 1) is True
