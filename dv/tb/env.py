@@ -1,5 +1,6 @@
 import os
 import random
+import re
 import sys
 from pathlib import Path
 
@@ -14,13 +15,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "model"))
 
 from axi_memory import DownstreamRam, WalkerMemory, pause_generator  # noqa: E402
 from images import Image  # noqa: E402
-from monitors import AxiPortMonitor, Sampler  # noqa: E402
-from scoreboard import Scoreboard  # noqa: E402
+from monitors import AxiPortMonitor, PageChannelMonitor, Sampler, WalkerResponseMonitor  # noqa: E402
+from page_req import REQUEST_FIELDS, PageRequestPort  # noqa: E402
+from scoreboard import PAGE_QUEUE_ID, Scoreboard  # noqa: E402
 
 from lgn_model import IommuModel  # noqa: E402
 from lgn_model.formats import Command, DeviceContext, Mode, Opcode, Reg  # noqa: E402
 
 CLOCK_PS = 2600
+# A test starts its clock and reset together, so the first reset edge may not reset the block yet and the
+# second still samples the cycle before, as the reset tests allow. The agents' reset checks count from the third.
+RESET_LAG = re.compile(r"cycle [12] port \d: .* in reset$")
 PORTS = 4
 MSI_BASE = 0x0F00_0000
 
@@ -97,6 +102,15 @@ class TopEnv(uvm_env):
         self.downstream = [DownstreamAgent(f"downstream{port}", self, port) for port in range(PORTS)]
         self.walker_agent = WalkerAgent("walker", self)
         self.registers = RegisterAgent("registers", self)
+        self.page_channels = hasattr(self.dut, "s0_prq_valid")
+        self.page_ports = []
+        self.page_monitors = []
+        if self.page_channels:
+            for port in range(PORTS):
+                for name in REQUEST_FIELDS:
+                    getattr(self.dut, f"s{port}_prq_{name}").value = 0
+                self.page_ports.append(PageRequestPort(self.dut, port, self.dut.clk_i, self.sampler, seed=self.rng.randrange(1 << 30)))
+                self.page_monitors.append(PageChannelMonitor(self.dut, port, self.sampler))
 
     def connect_phase(self):
         board = self.scoreboard
@@ -113,6 +127,11 @@ class TopEnv(uvm_env):
         self.walker = self.walker_agent.memory
         self.walker.read_listeners.append(board.walker_read)
         self.walker.write_listeners.append(board.walker_write)
+        for monitor in self.page_monitors:
+            monitor.on("request", board.page_request)
+            monitor.on("response", board.page_response)
+        if self.page_channels:
+            WalkerResponseMonitor(self.dut, "mw_axi", PAGE_QUEUE_ID, self.sampler, board.page_queue_response)
 
     def start(self):
         cocotb.start_soon(self.sampler.run())
@@ -174,6 +193,10 @@ class TopTest(uvm_test):
             if not self.scoreboard.missing_records():
                 break
             await RisingEdge(self.dut.clk_i)
+        if self.env.page_channels:
+            self.scoreboard.final_page_check()
+            for agent in self.env.page_ports:
+                self.env.errors.extend(error for error in agent.errors if not RESET_LAG.match(error))
         self.scoreboard.final_check(self.expect_records)
         board = self.scoreboard
         self.logger.info(
@@ -310,6 +333,8 @@ class TopTest(uvm_test):
         await ClockCycles(self.dut.clk_i, cycles)
         self.model.reset()
         self.scoreboard.reset()
+        for agent in self.env.page_ports:
+            agent.idle()
         self.dut.rst_ni.value = 1
         await RisingEdge(self.dut.clk_i)
 

@@ -29,6 +29,7 @@ class Transaction:
     done_cycle: int = None
     downstream: object = None
     valid_cycle: int = None
+    users: list = field(default_factory=list)
 
     @property
     def did(self):
@@ -88,6 +89,11 @@ class AxiPortMonitor:
             self.handles[name] = getattr(dut, f"{prefix}_{name}")
         for name in ("rid", "rdata", "rresp", "rlast", "rvalid", "rready"):
             self.handles[name] = getattr(dut, f"{prefix}_{name}")
+        # the hint bits exist only upstream, from release 1.1 on
+        self.user_bits = upstream and hasattr(dut, f"{prefix}_ruser")
+        if self.user_bits:
+            self.handles["ruser"] = getattr(dut, f"{prefix}_ruser")
+            self.handles["buser"] = getattr(dut, f"{prefix}_buser")
         self.listeners = defaultdict(list)
         self.serial = 0
         self.early_w = False
@@ -186,6 +192,8 @@ class AxiPortMonitor:
             return
         read = queue[0]
         read.beats.append((self.get("rdata"), self.get("rresp")))
+        if self.user_bits:
+            read.users.append(self.get("ruser"))
         last = bool(self.get("rlast"))
         if last != (len(read.beats) == read.length + 1):
             self.error(cycle, f"RLAST {int(last)} on beat {len(read.beats) - 1} of a {read.length + 1}-beat read")
@@ -205,6 +213,8 @@ class AxiPortMonitor:
             return
         write = queue.popleft()
         write.response = self.get("bresp")
+        if self.user_bits:
+            write.users.append(self.get("buser"))
         write.done_cycle = cycle
         if self.upstream and len(write.w_beats) != write.length + 1:
             self.error(cycle, f"B for a write whose {write.length + 1} W beats have not all been accepted")
@@ -214,3 +224,77 @@ class AxiPortMonitor:
 
     def outstanding(self):
         return sum(len(queue) for queue in self.reads.values()) + sum(len(queue) for queue in self.writes.values())
+
+
+class PageChannelMonitor:
+    """Watches one port's page-request and page-response handshakes."""
+
+    REQUEST = ("did", "pid", "pid_valid", "read", "write", "exec", "priv", "addr", "group", "last")
+    RESPONSE = ("did", "pid", "pid_valid", "group", "code")
+
+    def __init__(self, dut, port, sampler):
+        # imported here so that unit testbenches without the model on their path keep using this file
+        from lgn_model.formats import PageRequest, PageResponse
+
+        self.make_request = PageRequest
+        self.make_response = PageResponse
+        self.port = port
+        self.request = {name: getattr(dut, f"s{port}_prq_{name}") for name in self.REQUEST + ("valid", "ready")}
+        self.response = {name: getattr(dut, f"s{port}_prs_{name}") for name in self.RESPONSE + ("valid", "ready")}
+        self.listeners = defaultdict(list)
+        self.requests = []
+        self.responses = []
+        sampler.callbacks.append(self.sample)
+
+    def on(self, event, callback):
+        self.listeners[event].append(callback)
+
+    @staticmethod
+    def high(handle):
+        value = handle.value
+        return value.is_resolvable and int(value) == 1
+
+    def sample(self, cycle):
+        if self.high(self.request["valid"]) and self.high(self.request["ready"]):
+            values = {name: int(self.request[name].value) for name in self.REQUEST}
+            request = self.make_request(
+                did=values["did"],
+                page=values["addr"],
+                pid=values["pid"],
+                pid_valid=bool(values["pid_valid"]),
+                read=bool(values["read"]),
+                write=bool(values["write"]),
+                exec=bool(values["exec"]),
+                priv=bool(values["priv"]),
+                group=values["group"],
+                last=bool(values["last"]),
+            )
+            self.requests.append((cycle, request))
+            for callback in self.listeners["request"]:
+                callback(self.port, request)
+        if self.high(self.response["valid"]) and self.high(self.response["ready"]):
+            values = {name: int(self.response[name].value) for name in self.RESPONSE}
+            response = self.make_response(values["did"], values["pid"], bool(values["pid_valid"]), values["group"], values["code"])
+            self.responses.append((cycle, response))
+            for callback in self.listeners["response"]:
+                callback(self.port, response)
+
+
+class WalkerResponseMonitor:
+    """Reports the BRESP of every walker-port write of one AXI ID, in order."""
+
+    def __init__(self, dut, prefix, axi_id, sampler, callback):
+        self.handles = {name: getattr(dut, f"{prefix}_{name}") for name in ("bid", "bresp", "bvalid", "bready")}
+        self.axi_id = axi_id
+        self.callback = callback
+        sampler.callbacks.append(self.sample)
+
+    @staticmethod
+    def high(handle):
+        value = handle.value
+        return value.is_resolvable and int(value) == 1
+
+    def sample(self, cycle):
+        handles = self.handles
+        if self.high(handles["bvalid"]) and self.high(handles["bready"]) and int(handles["bid"].value) == self.axi_id:
+            self.callback(int(handles["bresp"].value) == 0)

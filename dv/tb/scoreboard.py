@@ -1,6 +1,6 @@
 from collections import Counter, defaultdict, deque
 
-from lgn_model.formats import PTE_A, PTE_D, Access, FaultRecord, Reg
+from lgn_model.formats import PTE_A, PTE_D, Access, FaultRecord, PageRequest, Reg, page_record_reserved_bits
 
 OKAY = 0
 SLVERR = 2
@@ -8,6 +8,7 @@ WALK_IDS = range(0, 8)
 DIRECTORY_ID = 8
 COMMAND_ID = 9
 FAULT_QUEUE_ID = 10
+PAGE_QUEUE_ID = 11
 
 
 class Scoreboard:
@@ -39,6 +40,10 @@ class Scoreboard:
         self.reported = set()
         self.posted = set()
         self.msi_errors = []
+        self.page_writes = deque()
+        self.page_records = []
+        self.page_msi_seen = 0
+        self.hints = Counter()
 
     def reset(self):
         self.pending_reads.clear()
@@ -47,6 +52,7 @@ class Scoreboard:
         self.local_errors.clear()
         self.records.clear()
         self.posted.clear()
+        self.page_writes.clear()
 
     def error(self, text):
         self.errors.append(f"cycle {self.cycle()}: {text}")
@@ -144,6 +150,7 @@ class Scoreboard:
         self.pending_reads[read.port][read.axi_id].remove(read)
         self.completed["read"] += 1
         if read.downstream is not None:
+            self.check_no_hint(read)
             down = read.downstream
             if [beat for beat in read.beats] != [beat for beat in down.beats]:
                 self.error(f"port {read.port}: read id {read.axi_id:#x} va {read.address:#x} data or response changed on the way up")
@@ -154,6 +161,7 @@ class Scoreboard:
         self.pending_writes[write.port].remove(write)
         self.completed["write"] += 1
         if write.downstream is not None:
+            self.check_no_hint(write)
             down = write.downstream
             if write.response != down.response:
                 self.error(f"port {write.port}: BRESP {write.response} upstream but {down.response} downstream")
@@ -179,7 +187,36 @@ class Scoreboard:
                 f"(never went downstream); legal: {legal}"
             )
             return
-        self.local_errors.append((transaction, faults))
+        self.check_hint(transaction, faults)
+        self.local_errors.append((transaction, [outcome for outcome in faults if outcome.hint == self.hint_of(transaction)]))
+
+    # page-request hint on RUSER[0] and BUSER[0]
+
+    @staticmethod
+    def hint_of(transaction):
+        return bool(transaction.users and transaction.users[0] & 1)
+
+    def check_no_hint(self, transaction):
+        if any(user & 1 for user in transaction.users):
+            kind = "RUSER" if not transaction.write else "BUSER"
+            self.error(f"port {transaction.port}: {kind}[0] set on a response that came from downstream, va {transaction.address:#x}")
+
+    def check_hint(self, transaction, faults):
+        if not transaction.users:
+            return
+        kind = "write" if transaction.write else "read"
+        name = "BUSER" if transaction.write else "RUSER"
+        hint = self.hint_of(transaction)
+        if any(user & 1 != int(hint) for user in transaction.users):
+            self.error(f"port {transaction.port}: {name}[0] differs between the beats of the local error of {kind} va {transaction.address:#x}: {transaction.users}")
+        allowed = {outcome.hint for outcome in faults}
+        if hint not in allowed:
+            causes = ", ".join(str(outcome) for outcome in faults)
+            self.error(
+                f"port {transaction.port}: {kind} va {transaction.address:#x} did {transaction.did} ended with {name}[0]={int(hint)}, "
+                f"the model allows {sorted(int(value) for value in allowed)} ({causes})"
+            )
+        self.hints[hint] += 1
 
     # walker port
 
@@ -216,6 +253,9 @@ class Scoreboard:
     pids = (0,)
 
     def walker_write(self, write, original):
+        if write.axi_id == PAGE_QUEUE_ID and not write.atop:
+            self.page_queue_write(write)
+            return
         if write.atop:
             if write.axi_id not in WALK_IDS:
                 self.error_once("atomic id", f"AtomicCompare with AWID {write.axi_id}")
@@ -252,6 +292,63 @@ class Scoreboard:
             self.msi(write.address, data & 0xFFFF_FFFF, write.axi_id)
             return
         self.error(f"walker write ID {write.axi_id} at {write.address:#x} size {write.size} length {write.length} is no record, MSI or update")
+
+    def page_queue_write(self, write):
+        pages = self.model.page_requests
+        if write.length == 3 and write.size == 3:
+            words = [beat[0] for beat in write.beats]
+            if any(beat[1] != 0xFF for beat in write.beats):
+                self.error(f"page-request record write at {write.address:#x} with partial strobes")
+            base = pages.base
+            if not base <= write.address < base + 32 * pages.entries or write.address % 32:
+                self.error(f"page-request record written at {write.address:#x}, outside the ring at {base:#x}")
+            if page_record_reserved_bits(words):
+                self.error(f"page-request record at {write.address:#x} has reserved bits set: {[hex(word) for word in words]}")
+            port, _ = PageRequest.from_record(words)
+            for text in pages.record_issued(port, write.address, words):
+                self.error(text)
+            self.page_records.append((write.address, words))
+            self.page_writes.append("record")
+            return
+        if write.length == 0 and write.size == 2:
+            data = write.beats[0][0]
+            strobe = write.beats[0][1]
+            expected_strobe = 0xF0 if write.address & 4 else 0x0F
+            if strobe != expected_strobe or data >> 32 != data & 0xFFFF_FFFF:
+                self.error(f"page-queue MSI write at {write.address:#x} strobe {strobe:#x} data {data:#x}")
+            expected = (pages.msi_address(), self.model.registers[Reg.PQ_MSI_DATA])
+            if not self.model.registers[Reg.PQ_CTRL] & 2 or (write.address, data & 0xFFFF_FFFF) != expected:
+                self.error(f"page-queue MSI {data & 0xFFFF_FFFF:#x} to {write.address:#x} not expected")
+            self.page_msi_seen += 1
+            self.page_writes.append("msi")
+            return
+        self.error(f"write with the page queue's ID at {write.address:#x} size {write.size} length {write.length} is no record or MSI")
+
+    def page_queue_response(self, okay):
+        if not self.page_writes:
+            self.error("B response with the page queue's ID and no write of it outstanding")
+            return
+        kind = self.page_writes.popleft()
+        pages = self.model.page_requests
+        if kind == "record":
+            for text in pages.record_acknowledged(okay):
+                self.error(text)
+        elif not okay:
+            pages.msi_error()
+
+    # page-request channels
+
+    def page_request(self, port, request):
+        self.model.page_requests.request(port, request)
+
+    def page_response(self, port, response):
+        for text in self.model.page_requests.response_seen(port, response):
+            self.error(text)
+
+    def settle_page_requests(self):
+        """Take every request still waiting as one that left no trace, as at a quiet point."""
+        for text in self.model.page_requests.settle():
+            self.error(text)
 
     def msi(self, address, data, axi_id):
         fq_address = self.model.queue_base(Reg.FQ_MSI_ADDR_LO, Reg.FQ_MSI_ADDR_HI) | (
@@ -302,6 +399,15 @@ class Scoreboard:
             else:
                 unmatched.remove(match)
         return missing
+
+    def final_page_check(self):
+        pages = self.model.page_requests
+        self.settle_page_requests()
+        for port, response in pages.missing_responses():
+            if port not in pages.stopped:
+                self.error(f"port {port}: page response {response} never sent")
+        if pages.in_flight:
+            self.error(f"{len(pages.in_flight)} page-request record writes never acknowledged")
 
     def final_check(self, expect_records=True):
         for port, ids in self.pending_reads.items():

@@ -21,7 +21,7 @@ class RegisterResetAndAccess(TopTest):
         for reg in (Reg.ID, Reg.CAP, Reg.VERSION, Reg.CQ_HEAD, Reg.FQ_TAIL, Reg.PWR_STATUS):
             await self.write_reg(reg, 0xFFFF_FFFF)
             await self.read_reg(reg, expected=REGISTERS[reg].reset)
-        for offset in (0x018, 0x01C, 0x03C, 0x05C, 0x074, 0x08C, 0x0FC, 0x13C, 0x200, 0xFFC):
+        for offset in (0x018, 0x01C, 0x03C, 0x05C, 0x074, 0x08C, 0x0FC, 0x144, 0x200, 0xFFC):
             await self.read_reg(offset, expected=0)
             await self.write_reg(offset, 0x1234_5678)
         await self.write_reg(Reg.IRQ_ENABLE, 0x1F, strobe=0x1)
@@ -34,7 +34,7 @@ class RegisterResetAndAccess(TopTest):
             (Reg.CQ_SIZE, 0xD, 0xC),
             (Reg.FQ_MSI_ADDR_LO, 0xFFFF_FFFF, 0xFFFF_FFFC),
             (Reg.FQ_MSI_DATA, 0xDEAD_BEEF, 0xDEAD_BEEF),
-            (Reg.IRQ_ENABLE, 0xFFFF_FFFF, 0x1F),
+            (Reg.IRQ_ENABLE, 0xFFFF_FFFF, 0x1FF),
             (Reg.PWR_CTRL, 0xFFFF_FFFF, 0xFF01),
             (Reg.CTRL, 0x33, 0x10),
             (Reg.CTRL, 0x21, 0x21),
