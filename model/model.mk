@@ -15,6 +15,10 @@ MODEL_VARIANTS := \
   sync_protocol.MERGE_BY_PAGE \
   sync_protocol.RING_RESUME_ONLY \
   sync_protocol.RECORD_BEFORE_RESPONSE \
+  sync_protocol.NO_EARLY_PRGR \
+  sync_protocol.PRGR_WAITS_FULL \
+  sync_protocol.SYNC_IGNORES_PRQ \
+  sync_protocol.EARLY_STALE_CHECK \
   tlb_pipeline.FORCED_FILL_FIRST \
   tlb_pipeline.NO_PIN_ENTRY \
   tlb_pipeline.HOLD_READ_DATA \
@@ -31,6 +35,10 @@ MODEL_EXPECT.sync_protocol.COMMANDS_FIRST := liveness property "context misses c
 MODEL_EXPECT.sync_protocol.MERGE_BY_PAGE := write issued through a read-only translation|fault reported for an access that the page table allowed
 MODEL_EXPECT.sync_protocol.RING_RESUME_ONLY := deadlock
 MODEL_EXPECT.sync_protocol.RECORD_BEFORE_RESPONSE := RESUME for a transaction that is not stalled
+MODEL_EXPECT.sync_protocol.NO_EARLY_PRGR := deadlock
+MODEL_EXPECT.sync_protocol.PRGR_WAITS_FULL := deadlock
+MODEL_EXPECT.sync_protocol.SYNC_IGNORES_PRQ := record of a device after the SYNC that disabled its page requests
+MODEL_EXPECT.sync_protocol.EARLY_STALE_CHECK := record of a device after the SYNC that disabled its page requests
 MODEL_EXPECT.tlb_pipeline.FORCED_FILL_FIRST := scan got no sram cycle in four
 MODEL_EXPECT.tlb_pipeline.NO_PIN_ENTRY := fill that serves a waiting PIN dropped
 MODEL_EXPECT.tlb_pipeline.HOLD_READ_DATA := lookup behind an invalidation hit the entry it covers

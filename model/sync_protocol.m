@@ -6,6 +6,10 @@ const
   MERGE_BY_PAGE : false;
   RING_RESUME_ONLY : false;
   RECORD_BEFORE_RESPONSE : false;
+  NO_EARLY_PRGR : false;
+  PRGR_WAITS_FULL : false;
+  SYNC_IGNORES_PRQ : false;
+  EARLY_STALE_CHECK : false;
 
   SECOND_SYNC : true;
   STALL_MODE : true;
@@ -17,9 +21,14 @@ const
   SLOT_COUNT : 2;
   ROUTER_DEPTH : 5;
   RING_DEPTH : 5;
+  RESPONSE_DEPTH : 2;
+
+  -- the page-request unit holds one credit, so it needs one request slot of its own
+  PRQ : TX_COUNT;
 
 type
   tx_t : 0..TX_COUNT-1;
+  requester_t : 0..TX_COUNT;
   slot_t : 0..SLOT_COUNT-1;
   epoch_t : 0..1;
   count_t : 0..TX_COUNT;
@@ -27,6 +36,9 @@ type
   router_count_t : 0..ROUTER_DEPTH;
   ring_index_t : 0..RING_DEPTH-1;
   ring_count_t : 0..RING_DEPTH;
+  response_index_t : 0..RESPONSE_DEPTH-1;
+  response_count_t : 0..RESPONSE_DEPTH;
+  last_t : 0..1;
 
   page_t : enum { PAGE_P, PAGE_Q };
   access_t : enum { ACCESS_READ, ACCESS_WRITE };
@@ -36,7 +48,8 @@ type
   translation_t : enum { OLD_RW, NEW_RW, NEW_RO, Q_RW };
 
   -- the new device context points at new tables, in which page P maps the new frame
-  context_t : enum { CONTEXT_OLD, CONTEXT_NEW };
+  -- CONTEXT_PRE is the old context with page requests enabled
+  context_t : enum { CONTEXT_OLD, CONTEXT_NEW, CONTEXT_PRE };
 
   tx_phase_t : enum {
     TX_IDLE,
@@ -47,6 +60,8 @@ type
     TX_ISSUED,
     TX_STALLED,
     TX_FAULTED,
+    TX_HINTED,
+    TX_PAGE_WAIT,
     TX_DONE
   };
 
@@ -79,7 +94,7 @@ type
     AT_ROUTER
   };
 
-  answer_t : enum { ANSWER_TRANSLATION, ANSWER_STALL, ANSWER_TERMINATE };
+  answer_t : enum { ANSWER_TRANSLATION, ANSWER_STALL, ANSWER_TERMINATE, ANSWER_HINT };
 
   request_t : record
     location : location_t;
@@ -96,7 +111,7 @@ type
     valid : boolean;
     op : stage_op_t;
     by_context : boolean;
-    tx : tx_t;
+    tx : requester_t;
     direct : boolean;
   end;
 
@@ -110,14 +125,14 @@ type
     translation : translation_t;
   end;
 
-  item_kind_t : enum { ITEM_RESPONSE, ITEM_INVAL, ITEM_INVAL_CONTEXT, ITEM_FLIP, ITEM_RESUME };
+  item_kind_t : enum { ITEM_RESPONSE, ITEM_INVAL, ITEM_INVAL_CONTEXT, ITEM_FLIP, ITEM_RESUME, ITEM_PAGE_REQUEST };
 
   item_t : record
     kind : item_kind_t;
     tx : tx_t;
   end;
 
-  command_kind_t : enum { CMD_INVAL, CMD_SYNC, CMD_RESUME };
+  command_kind_t : enum { CMD_INVAL, CMD_SYNC, CMD_RESUME, CMD_PRGR };
 
   command_t : record
     kind : command_kind_t;
@@ -128,7 +143,20 @@ type
 
   sync_step_t : enum { SYNC_NONE, SYNC_INVALS, SYNC_STALE, SYNC_FLIP, SYNC_REPORT, SYNC_COMPLETE };
 
-  software_t : enum { SW_START, SW_REMAPPED, SW_SWITCHED, SW_COMMANDS_WRITTEN };
+  software_t : enum { SW_START, SW_REMAPPED, SW_SWITCHED, SW_PRE_CLEARED, SW_COMMANDS_WRITTEN };
+
+  mode_t : enum { MODE_TRANSLATION, MODE_STREAM, MODE_PAGE_REQUEST, MODE_DEVICE_RESET };
+
+  device_t : enum { DEVICE_IDLE, DEVICE_ASKING, DEVICE_WAITING, DEVICE_RESET };
+
+  response_code_t : enum { CODE_SUCCESS, CODE_INVALID, CODE_FAILURE };
+
+  record_state_t : enum { RECORD_NONE, RECORD_QUEUED, RECORD_ISSUED };
+
+  -- the ring has one slot, which may start with a record of another device
+  ring_slot_t : enum { SLOT_FREE, SLOT_OTHER, SLOT_LAST0, SLOT_LAST1 };
+
+  ring_setup_t : enum { RING_FREE, RING_FULL, RING_OFF };
 
   handler_t : enum { HANDLER_IDLE, HANDLER_RESUME };
 
@@ -147,7 +175,7 @@ var
   flip_report_pending : boolean;
 
   -- central path
-  request : array [tx_t] of request_t;
+  request : array [requester_t] of request_t;
   context_valid : boolean;
   context_cached : context_t;
   directory_walk_active : boolean;
@@ -180,12 +208,33 @@ var
   handler_tx : tx_t;
 
   -- commands wait at the context stage for ever once the stream is on
-  stream_mode : boolean;
+  mode : mode_t;
   stream_on : boolean;
+
+  -- device page requests and responses
+  device : device_t;
+  device_sent_first : boolean;
+
+  -- page-request unit and its ring
+  prq_buffer_valid : boolean;
+  prq_buffer_last : last_t;
+  prq_central_last : last_t;
+  prq_reserved : boolean;
+  prq_record : record_state_t;
+  prq_record_last : last_t;
+  prq_record_stale : boolean;
+  responses : array [response_index_t] of response_code_t;
+  response_count : response_count_t;
+  ring_enabled : boolean;
+  ring_write_error : boolean;
+  ring_slot : ring_slot_t;
+  prgr_full : boolean;
 
   -- checker
   inval_executed : boolean;
   covering_sync_done : boolean;
+  disabling_sync_done : boolean;
+  page_request_open : array [last_t] of boolean;
 
 function page_of(t : translation_t) : page_t;
 begin
@@ -217,7 +266,7 @@ begin
   router_count := router_count + 1;
 end;
 
-procedure clear_request(t : tx_t);
+procedure clear_request(t : requester_t);
 begin
   undefine request[t];
   request[t].location := AT_NONE;
@@ -342,6 +391,8 @@ begin
   undefine tx[i].held_epoch;
   if a = ANSWER_STALL then
     tx[i].phase := TX_STALLED;
+  elsif a = ANSWER_HINT then
+    tx[i].phase := TX_HINTED;
   else
     tx[i].phase := TX_FAULTED;
   end;
@@ -371,7 +422,7 @@ end;
 
 function stale_in_central_path() : boolean;
 begin
-  for i : tx_t do
+  for i : requester_t do
     if request[i].location != AT_NONE & request[i].location != AT_ARBITER & request[i].location != AT_ROUTER then
       if request[i].stale then return true; end;
     end;
@@ -381,7 +432,7 @@ end;
 
 function replay_waiting() : boolean;
 begin
-  for i : tx_t do
+  for i : requester_t do
     if request[i].location = AT_REPLAY | request[i].location = AT_REPLAY_WALK then return true; end;
   end;
   return false;
@@ -390,7 +441,7 @@ end;
 -- a request between its first context lookup and the main-TLB stage
 function context_miss_pending() : boolean;
 begin
-  for i : tx_t do
+  for i : requester_t do
     switch request[i].location
     case AT_CONTEXT, AT_PARKED, AT_ATTACHED, AT_REPLAY, AT_REPLAY_WALK:
       return true;
@@ -420,13 +471,67 @@ begin
   return false;
 end;
 
+-- a device under reset sends nothing and takes no page response
 function finished() : boolean;
 begin
   for i : tx_t do
-    if tx[i].phase != TX_DONE then return false; end;
+    if tx[i].phase != TX_DONE & mode != MODE_DEVICE_RESET then return false; end;
+  end;
+  for l : last_t do
+    if page_request_open[l] then return false; end;
   end;
   return software = SW_COMMANDS_WRITTEN & ring_head = ring_tail & sync_step = SYNC_NONE
-         & router_count = 0 & handler = HANDLER_IDLE & !record_reserved & !inval_waiting & !inval_active;
+         & router_count = 0 & handler = HANDLER_IDLE & !record_reserved & !inval_waiting & !inval_active
+         & (device = DEVICE_IDLE | device = DEVICE_RESET) & (response_count = 0 | device = DEVICE_RESET)
+         & ring_slot = SLOT_FREE;
+end;
+
+function pre_of(c : context_t) : boolean;
+begin
+  return c = CONTEXT_PRE;
+end;
+
+function prq_stale() : boolean;
+begin
+  return prq_record != RECORD_NONE & prq_record_stale;
+end;
+
+function response_room() : boolean;
+begin
+  return response_count + (prq_reserved ? 1 : 0) < RESPONSE_DEPTH;
+end;
+
+procedure response_push(c : response_code_t);
+begin
+  assert response_count < RESPONSE_DEPTH "page response buffer overflow";
+  responses[response_count] := c;
+  response_count := response_count + 1;
+end;
+
+-- recorded, answered or dropped
+procedure page_request_ends(l : last_t);
+begin
+  assert page_request_open[l] "page request ended twice";
+  page_request_open[l] := false;
+end;
+
+-- the answer takes the entry reserved for the request, and a request with last=0 is dropped instead
+procedure answer_automatically(l : last_t; c : response_code_t);
+begin
+  assert prq_reserved "automatic answer without a reservation";
+  if l = 1 then response_push(c); end;
+  prq_reserved := false;
+  page_request_ends(l);
+end;
+
+procedure prgr_execute();
+begin
+  if response_room() then
+    response_push(CODE_SUCCESS);
+  else
+    assert !PRGR_WAITS_FULL "PRGR executed with the response buffer full";
+    prgr_full := true;
+  end;
 end;
 
 procedure ring_append(k : command_kind_t; c : boolean; t : tx_t);
@@ -447,17 +552,22 @@ begin
   ring_tail := ring_tail + 1;
 end;
 
-ruleset q : boolean; stream : boolean do
-startstate "page P cached, page Q mapped or not, invalidation stream or not"
+procedure initialise(q : boolean; m : mode_t; r : ring_setup_t);
 begin
   pte_p := OLD_RW;
   q_mapped := q;
-  context_memory := CONTEXT_OLD;
+  if m = MODE_TRANSLATION | m = MODE_STREAM then
+    context_memory := CONTEXT_OLD;
+  else
+    context_memory := CONTEXT_PRE;
+  end;
   software := SW_START;
 
   for i : tx_t do
     undefine tx[i];
     tx[i].phase := TX_IDLE;
+  end;
+  for i : requester_t do
     clear_request(i);
   end;
   for t : translation_t do
@@ -502,19 +612,65 @@ begin
   handler := HANDLER_IDLE;
   undefine handler_tx;
 
-  stream_mode := stream;
+  mode := m;
   stream_on := false;
+
+  device := DEVICE_IDLE;
+  device_sent_first := false;
+  prq_buffer_valid := false;
+  undefine prq_buffer_last;
+  undefine prq_central_last;
+  prq_reserved := false;
+  prq_record := RECORD_NONE;
+  undefine prq_record_last;
+  undefine prq_record_stale;
+  undefine responses;
+  response_count := 0;
+  ring_enabled := r != RING_OFF;
+  ring_write_error := false;
+  if r = RING_FULL then
+    ring_slot := SLOT_OTHER;
+  else
+    ring_slot := SLOT_FREE;
+  end;
+  prgr_full := false;
 
   inval_executed := false;
   covering_sync_done := false;
+  disabling_sync_done := false;
+  for l : last_t do
+    page_request_open[l] := false;
+  end;
 end;
+
+ruleset q : boolean; stream : boolean do
+startstate "page P cached, page Q mapped or not, invalidation stream or not"
+begin
+  initialise(q, (stream ? MODE_STREAM : MODE_TRANSLATION), RING_OFF);
+end;
+end;
+
+ruleset r : ring_setup_t do
+startstate "page requests enabled, page Q unmapped, ring free, full or off"
+begin
+  initialise(false, MODE_PAGE_REQUEST, r);
+end;
+end;
+
+startstate "device under reset with two page responses buffered, PRGR in the ring"
+begin
+  initialise(false, MODE_DEVICE_RESET, RING_FREE);
+  device := DEVICE_RESET;
+  response_push(CODE_SUCCESS);
+  response_push(CODE_SUCCESS);
+  ring_append(CMD_PRGR, false, 0);
 end;
 
 -- software
 
 ruleset t : translation_t do
   rule "software remaps page P"
-    software = SW_START & !stream_mode & (t = NEW_RW | t = NEW_RO)
+    software = SW_START & mode != MODE_STREAM & (t = NEW_RW | (t = NEW_RO & mode = MODE_TRANSLATION))
   ==>
   begin
     pte_p := t;
@@ -528,22 +684,31 @@ ruleset t : translation_t do
 end;
 
 rule "software switches the device context to new tables"
-  software = SW_START & !stream_mode
+  software = SW_START & mode = MODE_TRANSLATION
 ==>
 begin
   context_memory := CONTEXT_NEW;
   software := SW_SWITCHED;
 end;
 
+rule "software clears PRE in the device context"
+  software = SW_START & mode = MODE_PAGE_REQUEST
+==>
+begin
+  context_memory := CONTEXT_OLD;
+  software := SW_PRE_CLEARED;
+end;
+
 -- an address invalidation of page P, or one of the whole context
+-- a PRGR behind a second SYNC can never run early, so page-request runs write one SYNC
 ruleset c : boolean do
   rule "software writes INVAL and SYNC"
-    software = SW_REMAPPED | (software = SW_SWITCHED & c)
+    software = SW_REMAPPED | ((software = SW_SWITCHED | software = SW_PRE_CLEARED) & c)
   ==>
   begin
     ring_append(CMD_INVAL, c, 0);
     ring_append(CMD_SYNC, false, 0);
-    if SECOND_SYNC then ring_append(CMD_SYNC, false, 0); end;
+    if SECOND_SYNC & mode = MODE_TRANSLATION then ring_append(CMD_SYNC, false, 0); end;
     software := SW_COMMANDS_WRITTEN;
   end;
 end;
@@ -577,8 +742,33 @@ begin
   undefine handler_tx;
 end;
 
+-- the page-request handler maps page Q and answers the group of a last request
+rule "page-request handler reads the record"
+  ring_slot != SLOT_FREE
+==>
+begin
+  if ring_slot = SLOT_LAST1 then
+    q_mapped := true;
+    ring_append(CMD_PRGR, false, 0);
+  end;
+  ring_slot := SLOT_FREE;
+end;
+
+rule "software disables the page-request ring"
+  mode = MODE_PAGE_REQUEST & ring_enabled
+==>
+begin
+  ring_enabled := false;
+  if prq_record = RECORD_QUEUED then
+    answer_automatically(prq_record_last, CODE_FAILURE);
+    prq_record := RECORD_NONE;
+    undefine prq_record_last;
+    undefine prq_record_stale;
+  end;
+end;
+
 rule "invalidation stream starts"
-  stream_mode & !stream_on & !inval_waiting
+  mode = MODE_STREAM & !stream_on & !inval_waiting
 ==>
 begin
   stream_on := true;
@@ -592,7 +782,13 @@ ruleset p : page_t; a : access_t; id : axi_id_t; d : boolean do
   rule "transaction arrives"
     exists i : tx_t do tx[i].phase = TX_IDLE end
     & (d -> (a = ACCESS_WRITE & tx[0].phase != TX_IDLE & tx[0].access = ACCESS_READ))
-    & (stream_mode -> a = ACCESS_READ)
+    & (mode = MODE_STREAM -> a = ACCESS_READ)
+    & mode != MODE_DEVICE_RESET
+    & (mode = MODE_PAGE_REQUEST
+       -> (tx[0].phase = TX_IDLE
+           -> (p = PAGE_Q & a = ACCESS_READ & id = 0 & !d))
+          & (tx[0].phase != TX_IDLE
+           -> (p = PAGE_P & a = ACCESS_WRITE & id = 1 & d)))
   ==>
   var i : tx_t;
   begin
@@ -638,6 +834,19 @@ ruleset i : tx_t do
     advance_heads();
   end;
 
+  -- after the hint the device keeps the read and asks for its page
+  rule "local error response with the page-request hint"
+    tx[i].phase = TX_HINTED & earlier_all_answered(i)
+  ==>
+  begin
+    tx[i].responses := tx[i].responses + 1;
+    assert tx[i].responses = 1 "second response to one transaction";
+    assert device = DEVICE_IDLE "hint while the device waits for a page response";
+    tx[i].phase := TX_PAGE_WAIT;
+    device := DEVICE_ASKING;
+    advance_heads();
+  end;
+
   rule "local error response"
     tx[i].phase = TX_FAULTED & earlier_all_answered(i) & write_data_ready(i)
   ==>
@@ -662,6 +871,104 @@ begin
   end;
   flip_reported := true;
   flip_report_pending := false;
+end;
+
+-- device page requests
+
+-- a group is one request with last=1, or one with last=0 followed by it
+ruleset l : last_t do
+  rule "device sends a page request"
+    device = DEVICE_ASKING & !prq_buffer_valid & (l = 0 -> !device_sent_first)
+  ==>
+  begin
+    assert !page_request_open[l] "page request sent while the last of its kind is open";
+    page_request_open[l] := true;
+    prq_buffer_valid := true;
+    prq_buffer_last := l;
+    if l = 1 then
+      device := DEVICE_WAITING;
+      device_sent_first := false;
+    else
+      device_sent_first := true;
+    end;
+  end;
+end;
+
+-- success retries the read, and any other code ends the copy with an error
+rule "device takes a page response"
+  response_count > 0 & device != DEVICE_RESET
+==>
+var c : response_code_t;
+begin
+  c := responses[0];
+  for k : response_index_t do
+    if k + 1 < response_count then responses[k] := responses[k + 1]; end;
+  end;
+  undefine responses[response_count - 1];
+  response_count := response_count - 1;
+
+  if device != DEVICE_WAITING | tx[0].phase != TX_PAGE_WAIT then
+    error "page response that the device does not wait for";
+  end;
+  device := DEVICE_IDLE;
+  if c = CODE_SUCCESS then
+    tx[0].responses := 0;
+    tx[0].may_fault := pte_denies(tx[0].page, tx[0].access);
+    lookup(0);
+  else
+    tx[0].phase := TX_DONE;
+    undefine tx[0].page;
+    undefine tx[0].axi_id;
+    undefine tx[0].may_fault;
+    undefine tx[0].dependent;
+    advance_heads();
+  end;
+end;
+
+-- page-request unit
+
+-- the request takes the unit's credit and reserves an entry of the response buffer for its automatic answer
+rule "page request taken into the central path"
+  prq_buffer_valid & request[PRQ].location = AT_NONE & !prq_reserved & response_room()
+==>
+begin
+  request[PRQ].location := AT_ARBITER;
+  request[PRQ].stale := false;
+  prq_central_last := prq_buffer_last;
+  prq_reserved := true;
+  prq_buffer_valid := false;
+  undefine prq_buffer_last;
+end;
+
+rule "record write issued"
+  prq_record = RECORD_QUEUED
+==>
+begin
+  prq_record := RECORD_ISSUED;
+end;
+
+-- the tail moves only on OKAY while the ring is enabled and has no write error
+ruleset okay : boolean do
+  rule "record write acknowledged"
+    prq_record = RECORD_ISSUED
+  ==>
+  begin
+    if !okay then
+      ring_write_error := true;
+      answer_automatically(prq_record_last, CODE_FAILURE);
+    elsif !ring_enabled | ring_write_error then
+      answer_automatically(prq_record_last, CODE_FAILURE);
+    else
+      assert !disabling_sync_done "record of a device after the SYNC that disabled its page requests";
+      assert ring_slot = SLOT_FREE "record written over one that software has not read";
+      ring_slot := (prq_record_last = 1 ? SLOT_LAST1 : SLOT_LAST0);
+      prq_reserved := false;
+      page_request_ends(prq_record_last);
+    end;
+    prq_record := RECORD_NONE;
+    undefine prq_record_last;
+    undefine prq_record_stale;
+  end;
 end;
 
 -- port response stream
@@ -704,7 +1011,25 @@ begin
       answer_waiters(i, r.answer, Q_RW);
     end;
 
+  case ITEM_PAGE_REQUEST:
+    r := request[PRQ];
+    if r.location != AT_ROUTER then error "page-request outcome without a page request"; end;
+    clear_request(PRQ);
+    if !pre_of(r.context) then
+      answer_automatically(prq_central_last, CODE_INVALID);
+    elsif !ring_enabled | ring_write_error then
+      answer_automatically(prq_central_last, CODE_FAILURE);
+    elsif ring_slot != SLOT_FREE | prq_record != RECORD_NONE then
+      answer_automatically(prq_central_last, CODE_SUCCESS);
+    else
+      prq_record := RECORD_QUEUED;
+      prq_record_last := prq_central_last;
+      prq_record_stale := r.stale;
+    end;
+    undefine prq_central_last;
+
   case ITEM_INVAL, ITEM_INVAL_CONTEXT:
+    if prq_record != RECORD_NONE then prq_record_stale := true; end;
     micro_tlb[OLD_RW] := false;
     micro_tlb[NEW_RW] := false;
     micro_tlb[NEW_RO] := false;
@@ -738,7 +1063,7 @@ rule "command operation enters the context stage"
   inval_waiting & !context_stage.valid & (COMMANDS_FIRST | !replay_turn | !replay_waiting())
 ==>
 begin
-  for i : tx_t do
+  for i : requester_t do
     switch request[i].location
     case AT_PARKED, AT_ATTACHED, AT_REPLAY, AT_REPLAY_WALK, AT_TLB, AT_WALK_QUEUE, AT_WALK, AT_WALK_RESPONSE:
       request[i].stale := true;
@@ -762,7 +1087,7 @@ begin
   end;
 end;
 
-ruleset i : tx_t do
+ruleset i : requester_t do
   rule "parked request replays"
     (request[i].location = AT_REPLAY | request[i].location = AT_REPLAY_WALK)
     & !context_stage.valid & (!inval_waiting | (replay_turn & !COMMANDS_FIRST))
@@ -780,7 +1105,7 @@ ruleset i : tx_t do
     end;
     request[i].location := AT_CONTEXT;
     replay_turn := false;
-    if !exists j : tx_t do request[j].location = AT_REPLAY_WALK end then
+    if !exists j : requester_t do request[j].location = AT_REPLAY_WALK end then
       undefine directory_walk_context;
     end;
   end;
@@ -818,7 +1143,7 @@ end;
 rule "context miss parks the request"
   context_stage.valid & context_stage.op = OP_REQUEST & !context_stage.direct & !context_valid
 ==>
-var i : tx_t;
+var i : requester_t;
 begin
   i := context_stage.tx;
   if directory_walk_active & !directory_walk_killed then
@@ -833,13 +1158,13 @@ end;
 -- the walker's outputs hold until every waiter of the last walk has replayed
 rule "directory walk starts"
   !directory_walk_active & !replay_waiting()
-  & exists i : tx_t do request[i].location = AT_PARKED end
+  & exists i : requester_t do request[i].location = AT_PARKED end
 ==>
 begin
   directory_walk_active := true;
   directory_walk_read := false;
   directory_walk_killed := false;
-  for i : tx_t do
+  for i : requester_t do
     if request[i].location = AT_PARKED then request[i].location := AT_ATTACHED; end;
   end;
 end;
@@ -854,7 +1179,7 @@ end;
 
 -- under the stream an invalidation passes every walk
 rule "directory walk completes"
-  directory_walk_active & directory_walk_read & (!stream_mode | directory_walk_killed)
+  directory_walk_active & directory_walk_read & (mode != MODE_STREAM | directory_walk_killed)
 ==>
 var direct : boolean;
 begin
@@ -863,7 +1188,7 @@ begin
     context_cached := directory_walk_context;
   end;
   direct := false;
-  for i : tx_t do
+  for i : requester_t do
     if request[i].location = AT_ATTACHED then
       if REPLAY_LOOKS_UP then
         request[i].location := AT_REPLAY;
@@ -885,7 +1210,7 @@ end;
 
 ruleset t : translation_t do
   rule "main-TLB hit"
-    tlb_stage.valid & tlb_stage.op = OP_REQUEST & router_count < ROUTER_DEPTH
+    tlb_stage.valid & tlb_stage.op = OP_REQUEST & tlb_stage.tx != PRQ & router_count < ROUTER_DEPTH
     & main_tlb[t] & page_of(t) = tx[tlb_stage.tx].page & permits(t, tx[tlb_stage.tx].access)
   ==>
   var i : tx_t;
@@ -902,13 +1227,24 @@ end;
 
 -- a hit that does not permit the access is walked again, because the entry may predate a table edit that added the permission
 rule "main-TLB miss"
-  tlb_stage.valid & tlb_stage.op = OP_REQUEST
+  tlb_stage.valid & tlb_stage.op = OP_REQUEST & tlb_stage.tx != PRQ
   & !exists t : translation_t do
        main_tlb[t] & page_of(t) = tx[tlb_stage.tx].page & permits(t, tx[tlb_stage.tx].access)
      end
 ==>
 begin
   request[tlb_stage.tx].location := AT_WALK_QUEUE;
+  undefine tlb_stage;
+  tlb_stage.valid := false;
+end;
+
+-- a page request is resolved at the context stage and passes unchanged
+rule "page request passes the main-TLB stage"
+  tlb_stage.valid & tlb_stage.op = OP_REQUEST & tlb_stage.tx = PRQ & router_count < ROUTER_DEPTH
+==>
+begin
+  request[PRQ].location := AT_ROUTER;
+  router_push(ITEM_PAGE_REQUEST, 0);
   undefine tlb_stage;
   tlb_stage.valid := false;
 end;
@@ -1026,7 +1362,9 @@ ruleset s : slot_t do
             request[i].translation := walk[s].translation;
           else
             undefine request[i].translation;
-            if STALL_MODE & !record_reserved then
+            if pre_of(walk[s].context) then
+              request[i].answer := ANSWER_HINT;
+            elsif STALL_MODE & !record_reserved then
               record_reserved := true;
               record_tx := i;
               request[i].answer := ANSWER_STALL;
@@ -1087,6 +1425,16 @@ begin
   ring_head := ring_head + 1;
 end;
 
+rule "command queue executes PRGR"
+  ring_head < ring_tail & sync_step = SYNC_NONE & ring[ring_head].kind = CMD_PRGR
+  & (!PRGR_WAITS_FULL | ring[ring_head].done_early | response_room())
+==>
+begin
+  if !ring[ring_head].done_early then prgr_execute(); end;
+  undefine ring[ring_head];
+  ring_head := ring_head + 1;
+end;
+
 rule "command queue starts SYNC"
   ring_head < ring_tail & sync_step = SYNC_NONE & ring[ring_head].kind = CMD_SYNC
 ==>
@@ -1094,15 +1442,20 @@ begin
   sync_step := SYNC_INVALS;
 end;
 
+-- step 2 must not look before the markers have left the router, because the page-request unit marks its held requests stale only then
 rule "SYNC: invalidations finished"
   sync_step = SYNC_INVALS & !inval_waiting & !inval_active
+  & (EARLY_STALE_CHECK
+     | !exists k : router_index_t do
+          k < router_count & (router[k].kind = ITEM_INVAL | router[k].kind = ITEM_INVAL_CONTEXT)
+        end)
 ==>
 begin
   sync_step := SYNC_STALE;
 end;
 
 rule "SYNC: no stale request"
-  sync_step = SYNC_STALE & !stale_in_central_path()
+  sync_step = SYNC_STALE & !stale_in_central_path() & (SYNC_IGNORES_PRQ | !prq_stale())
 ==>
 begin
   sync_step := SYNC_FLIP;
@@ -1128,7 +1481,9 @@ rule "SYNC completes"
   sync_step = SYNC_COMPLETE
 ==>
 begin
-  if inval_executed then
+  if inval_executed & context_memory = CONTEXT_OLD & mode = MODE_PAGE_REQUEST then
+    disabling_sync_done := true;
+  elsif inval_executed then
     assert !frame_old_in_flight() "SYNC completed with an old-frame transaction in flight";
     covering_sync_done := true;
   end;
@@ -1145,6 +1500,32 @@ ruleset k : 1..LOOKAHEAD do
   begin
     ring[ring_head + k].done_early := true;
     router_push(ITEM_RESUME, ring[ring_head + k].tx);
+  end;
+end;
+
+-- the flip marker has reached the port, so every invalidation marker ahead of it has too
+function flips_delivered() : boolean;
+begin
+  return (sync_step = SYNC_REPORT & (flip_report_pending | flip_reported)) | sync_step = SYNC_COMPLETE;
+end;
+
+function sync_between(k : ring_count_t) : boolean;
+begin
+  for j : 1..LOOKAHEAD do
+    if j < k & ring[ring_head + j].kind = CMD_SYNC then return true; end;
+  end;
+  return false;
+end;
+
+ruleset k : 1..LOOKAHEAD do
+  rule "PRGR executed early while a SYNC waits"
+    !NO_EARLY_PRGR & flips_delivered() & ring_head + k < ring_tail
+    & ring[ring_head + k].kind = CMD_PRGR & !ring[ring_head + k].done_early & !sync_between(k)
+    & (!PRGR_WAITS_FULL | response_room())
+  ==>
+  begin
+    ring[ring_head + k].done_early := true;
+    prgr_execute();
   end;
 end;
 
@@ -1166,7 +1547,7 @@ invariant "epoch counts match bound transactions"
   end;
 
 liveness "all work completes"
-  stream_mode | finished();
+  mode = MODE_STREAM | finished();
 
 liveness "context misses complete"
   !context_miss_pending();
