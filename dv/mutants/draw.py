@@ -28,6 +28,7 @@ UNITS = {
     "fltq": "fltq_unit",
     "regs": "regs_unit",
     "pwr_ctrl": "top_power",
+    "prq": "prq_unit",
 }
 
 HEADER = """\
@@ -213,6 +214,22 @@ def candidates():
         for path in unit_files(unit):
             found.extend(scan_file(unit, path))
     return found
+
+
+def added_lines(revision, path):
+    """Line numbers of path that git shows as added since revision."""
+    result = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "--unified=0", revision, "--", path],
+        capture_output=True, text=True, check=True,
+    )
+    added = set()
+    for line in result.stdout.splitlines():
+        match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match:
+            start = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            added.update(range(start, start + count))
+    return added
 
 
 # fault operators, tried in a fixed order that rotates by one each row
@@ -506,9 +523,20 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     parser.add_argument("--add", action="append", default=[], metavar="UNIT:CLASS",
                         help="add one row of this unit and class to the table (repeatable)")
+    parser.add_argument("--new-since", metavar="REVISION",
+                        help="with --add, draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     pool = candidates()
+    if args.new_since:
+        if not args.add:
+            print("--new-since applies to --add only", file=sys.stderr)
+            return 1
+        fresh = {}
+        for candidate in pool:
+            if candidate.path not in fresh:
+                fresh[candidate.path] = added_lines(args.new_since, candidate.path)
+        pool = [candidate for candidate in pool if candidate.number in fresh[candidate.path]]
     if args.list:
         for candidate in pool:
             print(f"{candidate.kind:<9}{candidate.path}:{candidate.number}  {candidate.text.strip()}")
