@@ -28,9 +28,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
-# wrappers with more ports than a core at 40 % has pin sites on its edge
-PIN_BOUND_UNITS = lgn_mem_if_flat lgn_xreq_arb_flat
-export CORE_UTILIZATION = $(if $(filter $(PNR_UNIT),$(PIN_BOUND_UNITS)),8,40)
+# wrappers with more ports than a core at 40 % has pin sites on its edge; the arbiter's
+# page-request port needs a slightly larger edge still
+PIN_BOUND_UNITS = lgn_mem_if_flat
+export CORE_UTILIZATION = $(if $(filter $(PNR_UNIT),lgn_xreq_arb_flat),6,$(if $(filter $(PNR_UNIT),$(PIN_BOUND_UNITS)),8,40))
 export PLACE_DENSITY = 0.60
 
 # hold is repaired with a margin, because the fast corner lost a few picoseconds after routing

@@ -9,6 +9,7 @@ module lgn_mem_if_flat
            lgn_mem_wr_if.server                    ptw_wr,
            lgn_mem_wr_if.server                    cmdq_wr,
            lgn_mem_wr_if.server                    fltq_wr,
+           lgn_mem_wr_if.server                    prq_wr,
     output logic                [    MEM_ID_W-1:0] mem_aw_id,
     output logic                [        PA_W-1:0] mem_aw_addr,
     output logic                [             7:0] mem_aw_len,
@@ -82,6 +83,7 @@ module lgn_mem_if_flat
   assign mem.w_ready = mem_w_ready;
   assign mem.b_id = mem_b_id;
   assign mem.b_resp = mem_b_resp;
+  assign mem.b_user = 1'b0;
   assign mem.b_valid = mem_b_valid;
   assign mem_b_ready = mem.b_ready;
   assign mem_ar_id = mem.ar_id;
@@ -100,6 +102,7 @@ module lgn_mem_if_flat
   assign mem.r_id = mem_r_id;
   assign mem.r_data = mem_r_data;
   assign mem.r_resp = mem_r_resp;
+  assign mem.r_user = 1'b0;
   assign mem.r_last = mem_r_last;
   assign mem.r_valid = mem_r_valid;
   assign mem_r_ready = mem.r_ready;
@@ -113,6 +116,7 @@ module lgn_mem_if_flat
       .ptw_wr (ptw_wr),
       .cmdq_wr(cmdq_wr),
       .fltq_wr(fltq_wr),
+      .prq_wr (prq_wr),
       .mem    (mem),
       .busy_o (busy_o)
   );

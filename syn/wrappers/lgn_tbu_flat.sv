@@ -83,6 +83,7 @@ module lgn_tbu_flat
   assign dn.w_ready = dn_w_ready;
   assign dn.b_id = dn_b_id;
   assign dn.b_resp = dn_b_resp;
+  assign dn.b_user = 1'b0;
   assign dn.b_valid = dn_b_valid;
   assign dn_b_ready = dn.b_ready;
   assign dn_ar_id = dn.ar_id;
@@ -101,6 +102,7 @@ module lgn_tbu_flat
   assign dn.r_id = dn_r_id;
   assign dn.r_data = dn_r_data;
   assign dn.r_resp = dn_r_resp;
+  assign dn.r_user = 1'b0;
   assign dn.r_last = dn_r_last;
   assign dn.r_valid = dn_r_valid;
   assign dn_r_ready = dn.r_ready;
