@@ -217,6 +217,10 @@ example ``s2_axi_araddr``).
      - out
      - 2
      - Downstream response, or SLVERR (``2'b10``) for a terminated write.
+   * - ``buser``
+     - out
+     - 1
+     - Page-request hint (BUSER[0]), see `Local error responses`_.
    * - ``bvalid``, ``bready``
      - out, in
      - 1
@@ -244,6 +248,10 @@ example ``s2_axi_araddr``).
      - out
      - 2
      - Downstream response, or SLVERR for a terminated read.
+   * - ``ruser``
+     - out
+     - 1
+     - Page-request hint (RUSER[0]), see `Local error responses`_.
    * - ``rlast``
      - out
      - 1
@@ -252,6 +260,73 @@ example ``s2_axi_araddr``).
      - out, in
      - 1
      - Read data handshake.
+
+Page-request channels
+~~~~~~~~~~~~~~~~~~~~~
+
+Each upstream port *p* has a page-request input channel with prefix
+``sp_prq`` and a page-response output channel with prefix ``sp_prs``
+(for example ``s2_prq_addr``). Both use a valid/ready handshake with the
+AXI rules: a valid, once high, stays high with its payload unchanged
+until the handshake completes. The use of the channels is given in
+`Page requests`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 64
+
+   * - Suffix
+     - Dir
+     - Width
+     - Description
+   * - ``prq_valid``, ``prq_ready``
+     - in, out
+     - 1
+     - Page-request handshake.
+   * - ``prq_did``
+     - in
+     - 16
+     - Device ID.
+   * - ``prq_pid``
+     - in
+     - 20
+     - Process ID.
+   * - ``prq_pid_valid``
+     - in
+     - 1
+     - The process ID is valid.
+   * - ``prq_read``, ``prq_write``, ``prq_exec``, ``prq_priv``
+     - in
+     - 1 each
+     - Access that faulted: read, write, instruction fetch, privileged.
+   * - ``prq_addr``
+     - in
+     - 52
+     - Page address, bits 63:12 of the virtual address.
+   * - ``prq_group``
+     - in
+     - 9
+     - Page-request group index.
+   * - ``prq_last``
+     - in
+     - 1
+     - Last request of its group.
+   * - ``prs_valid``, ``prs_ready``
+     - out, in
+     - 1
+     - Page-response handshake.
+   * - ``prs_did``, ``prs_pid``, ``prs_pid_valid``
+     - out
+     - 16, 20, 1
+     - Device ID, process ID and its valid bit.
+   * - ``prs_group``
+     - out
+     - 9
+     - Page-request group index.
+   * - ``prs_code``
+     - out
+     - 4
+     - Response code: 0 success, 1 invalid request, 15 response failure.
 
 Downstream ports
 ~~~~~~~~~~~~~~~~
@@ -525,7 +600,13 @@ Device context
      - ASID
      - Address-space ID, used when PIDE=0.
    * - 0
-     - 63:48
+     - 48
+     - PRE
+     - 1 enables page requests. Stage-1 and guest-page faults of demand
+       transactions then end with the page-request hint and no record
+       (see `Page requests`_).
+   * - 0
+     - 63:49
      - reserved
      -
    * - 1
@@ -706,6 +787,11 @@ command illegal, as does an opcode not listed.
      - SYNC
      - DW0[8] MSI, DW0[9] IRQ, DW0[63:32] MSI_DATA, DW1[47:2] MSI
        address (DW1[1:0] and DW1[63:48] reserved).
+   * - 0x0A
+     - PRGR
+     - DW0[9:8] PORT, DW0[10] PID_VALID, DW0[15:12] CODE (0, 1 or 15,
+       any other value is illegal), DW0[31:16] DID, DW0[51:32] PID,
+       DW0[60:52] GROUP.
 
 A field that a flag turns off (ASID with ASID_VALID=0, PID with
 PID_VALID=0, MSI_DATA and the MSI address with MSI=0) is ignored, and
@@ -797,6 +883,67 @@ A fault record is 32 bytes. Record *k* is at FQ_BASE + 32 *k*.
 PRIV, WRITE, EXEC, DID, PID and IOVA come from the faulting transaction
 for every cause, including context faults.
 
+Page-request records
+~~~~~~~~~~~~~~~~~~~~
+
+A page-request record is 32 bytes. Record *k* is at PQ_BASE + 32 *k*.
+DW2 and DW3 are written as zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 15 65
+
+   * - DW
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 0
+     - READ
+     - ``prq_read`` of the request.
+   * - 0
+     - 1
+     - WRITE
+     - ``prq_write`` of the request.
+   * - 0
+     - 2
+     - EXEC
+     - ``prq_exec`` of the request.
+   * - 0
+     - 3
+     - PRIV
+     - ``prq_priv`` of the request.
+   * - 0
+     - 4
+     - LAST
+     - ``prq_last`` of the request.
+   * - 0
+     - 5
+     - PID_VALID
+     - ``prq_pid_valid`` of the request.
+   * - 0
+     - 9:8
+     - PORT
+     - Upstream port that sent the request.
+   * - 0
+     - 31:16
+     - DID
+     - Device ID.
+   * - 0
+     - 51:32
+     - PID
+     - Process ID as received, also when PID_VALID=0.
+   * - 0
+     - 60:52
+     - GROUP
+     - Page-request group index.
+   * - 1
+     - 63:12
+     - PAGE
+     - Page address (VA bits 63:12). Bits 11:0 are zero.
+
+Every bit not listed is zero.
+
 Cause codes
 ~~~~~~~~~~~
 
@@ -882,9 +1029,10 @@ with any write clearing the whole register.
    * - 0x004
      - CAP
      - RO
-     - 0x000801F4
+     - 0x000803F4
      - [3:0] ports (4), [4] Sv39, [5] Sv48, [6] Sv39x4, [7] Sv48x4,
-       [8] ADE supported, [19:16] walk slots (8).
+       [8] ADE supported, [9] page requests supported, [19:16] walk
+       slots (8).
    * - 0x008
      - CTRL
      - RW
@@ -895,8 +1043,8 @@ with any write clearing the whole register.
    * - 0x00C
      - VERSION
      - RO
-     - 0x00000100
-     - [7:0] MINOR, minor release number (0). [15:8] MAJOR, major
+     - 0x00000101
+     - [7:0] MINOR, minor release number (1). [15:8] MAJOR, major
        release number (1).
    * - 0x010
      - DDT_BASE_LO
@@ -945,7 +1093,9 @@ with any write clearing the whole register.
      - 0
      - [0] BUSY (RO), [1] ERR (W1C, clearing it restarts the queue),
        [7:4] ERR_CODE (RO, cleared with ERR: 1 ILLEGAL, 2 FETCH, 3 MSI),
-       [9:8] PIN_STATUS of the last PIN (RO: 0 OK, 1 LIMIT, 2 FAULT).
+       [9:8] PIN_STATUS of the last PIN (RO: 0 OK, 1 LIMIT, 2 FAULT),
+       [10] PRGR_FULL (W1C, a PRGR found its port's response buffer
+       full).
    * - 0x040
      - FQ_BASE_LO
      - RW
@@ -989,12 +1139,14 @@ with any write clearing the whole register.
      - W1C
      - 0
      - [0] SYNC (a SYNC with IRQ=1 completed), [1] CQ_ERR, [2] FAULT (a
-       record was written), [3] FQ_OVF, [4] FQ_WERR.
+       record was written), [3] FQ_OVF, [4] FQ_WERR, [5] PRQ (a
+       page-request record was written), [6] PQ_OVF, [7] PQ_WERR,
+       [8] PRGR_FULL (a PRGR found its port's response buffer full).
    * - 0x064
      - IRQ_ENABLE
      - RW
      - 0
-     - [4:0] enables, one per IRQ_STATUS bit.
+     - [8:0] enables, one per IRQ_STATUS bit.
    * - 0x068
      - FQ_MSI_ADDR_LO
      - RW
@@ -1010,6 +1162,61 @@ with any write clearing the whole register.
      - RW
      - 0
      - [31:0] fault MSI data.
+   * - 0x090
+     - PQ_BASE_LO
+     - RW
+     - 0
+     - [31:12] page-request queue base bits 31:12.
+   * - 0x094
+     - PQ_BASE_HI
+     - RW
+     - 0
+     - [15:0] page-request queue base bits 47:32.
+   * - 0x098
+     - PQ_SIZE
+     - RW
+     - 0
+     - [3:0] log2 of the number of ring entries, 0 to 12. A write of 13
+       to 15 leaves the field unchanged.
+   * - 0x09C
+     - PQ_HEAD
+     - RW
+     - 0
+     - [11:0] consumer index, written by software.
+   * - 0x0A0
+     - PQ_TAIL
+     - RO
+     - 0
+     - [11:0] producer index.
+   * - 0x0A4
+     - PQ_CTRL
+     - RW
+     - 0
+     - [0] EN, page-request queue enable. [1] MSI, page-request queue
+       interrupts are sent as MSI writes.
+   * - 0x0A8
+     - PQ_STATUS
+     - RO, W1C
+     - 0
+     - [0] OVF (W1C), a request found the ring full. [1] WERR (W1C), a
+       record or page-request MSI write had an error response; while
+       set the ring is stopped. [2] BUSY (RO), a record is queued or
+       being written.
+   * - 0x0AC
+     - PQ_MSI_ADDR_LO
+     - RW
+     - 0
+     - [31:2] page-request MSI address bits 31:2.
+   * - 0x0B0
+     - PQ_MSI_ADDR_HI
+     - RW
+     - 0
+     - [15:0] page-request MSI address bits 47:32.
+   * - 0x0B4
+     - PQ_MSI_DATA
+     - RW
+     - 0
+     - [31:0] page-request MSI data.
    * - 0x080
      - PWR_CTRL
      - RW
@@ -1027,7 +1234,7 @@ with any write clearing the whole register.
      - 0
      - [0] RETRY, [13:8] STALL_TAG. A write acts at once, whatever the
        state of the command queue. Reads return 0.
-   * - 0x100 to 0x138
+   * - 0x100 to 0x140
      - PERF_n
      - RC
      - 0
@@ -1042,21 +1249,24 @@ effect:
 
 * any access to an offset that the map does not list,
 * a write to a register whose access is RO (ID, CAP, VERSION, CQ_HEAD,
-  FQ_TAIL, PWR_STATUS),
+  FQ_TAIL, PQ_TAIL, PWR_STATUS),
 * a write with ``apb_pstrb`` other than ``4'b1111``.
 
 A read with ``apb_pslverr`` high returns 0. ``apb_pprot`` is ignored. A
-write to CQ_STATUS or FQ_STATUS is legal and acts only on its W1C bits.
+write to CQ_STATUS, FQ_STATUS or PQ_STATUS is legal and acts only on
+its W1C bits.
 
-CQ_BASE, CQ_SIZE, FQ_BASE and FQ_SIZE can be changed only while their
-queue is disabled and idle (EN=0 and, for the command queue, BUSY=0).
-Writes at other times leave them unchanged and complete without error.
-Setting CQ_CTRL.EN from 0 to 1 sets CQ_HEAD to 0, and setting
-FQ_CTRL.EN from 0 to 1 sets FQ_TAIL to 0. Software writes CQ_TAIL and
-FQ_HEAD itself. Only the low CQ_SIZE (or FQ_SIZE) bits of the ring
-indices are used, and software must write values below the ring size.
+CQ_BASE, CQ_SIZE, FQ_BASE, FQ_SIZE, PQ_BASE and PQ_SIZE can be changed
+only while their queue is disabled and idle (EN=0 and, for the command
+queue and the page-request queue, BUSY=0). Writes at other times leave
+them unchanged and complete without error. Setting CQ_CTRL.EN from 0 to
+1 sets CQ_HEAD to 0, and setting FQ_CTRL.EN or PQ_CTRL.EN from 0 to 1
+sets FQ_TAIL or PQ_TAIL to 0. Software writes CQ_TAIL, FQ_HEAD and
+PQ_HEAD itself. Only the low CQ_SIZE (FQ_SIZE, PQ_SIZE) bits of the
+ring indices are used, and software must write values below the ring
+size.
 
-An IRQ_STATUS or FQ_STATUS bit whose event occurs in the same cycle as
+A status bit of IRQ_STATUS, CQ_STATUS, FQ_STATUS or PQ_STATUS whose event occurs in the same cycle as
 a write that clears it stays set. Changing CTRL.DIR_MODE, DDT_BASE or a
 directory or context in memory does not clear any cached state. Software
 issues INVAL_CTX or INVAL_ALL and then a SYNC to make the change
@@ -1111,6 +1321,12 @@ that counts several events in one cycle adds each of them.
    * - 0x138
      - IDLE_GATED
      - A cycle in which every unit clock enable was off.
+   * - 0x13C
+     - PRQ_RECORD
+     - A page-request record write was acknowledged and PQ_TAIL moved.
+   * - 0x140
+     - PRQ_AUTO
+     - An automatic page response was placed in a response buffer.
 
 Walk efficiency is WALK_READ divided by (TLB_LOOKUP minus TLB_HIT).
 
@@ -1244,6 +1460,12 @@ gets a local SLVERR response and is never issued downstream.
 
 A terminated write keeps its place in AW order for its W beats. Later
 writes are issued downstream in AW order as before.
+
+RUSER[0] (``ruser``) is 1 on every beat of a local read error burst,
+and BUSER[0] (``buser``) is 1 on the B response of a local write error,
+when the transaction was terminated by a page fault that goes to the
+device as a page request (see `Page requests`_). Every other R beat and
+B response, downstream ones included, has RUSER and BUSER 0.
 
 Address checks
 ~~~~~~~~~~~~~~
@@ -1700,6 +1922,8 @@ completes first).
        been written.
    * - RESUME
      - The named port has taken the resume.
+   * - PRGR
+     - The response has been placed in the port's buffer or refused.
    * - SYNC
      - Step 5 below is complete.
 
@@ -1758,7 +1982,8 @@ taken full effect. It proceeds through these steps in order, and only
 one SYNC is in progress at a time.
 
 1. Every earlier invalidation has finished, scans included.
-2. No stale request remains in the central path.
+2. No stale request remains in the central path, page requests
+   included (see `Order with invalidations and SYNC`_).
 3. An epoch flip marker is sent to every port through the response
    stream.
 4. Every port reports that the outstanding count of its previous epoch
@@ -1785,12 +2010,14 @@ A bound write can depend on a stalled read through its master, so a SYNC
 in step 4 can wait for a RESUME. While a SYNC is at the head and has not
 completed, the queue reads the eight commands that follow it (those that
 are before CQ_TAIL, including ones written while the SYNC waits) and
-executes every RESUME among them at once, in ring order. Other commands
-among them wait. CQ_HEAD still moves in ring order, and a RESUME that
+executes every RESUME among them at once, in ring order. PRGRs among
+them run early by the rule of `PRGR`_, and other commands among them
+wait. CQ_HEAD still moves in ring order, and a RESUME that
 was executed early retires without acting again when the head reaches
 it, also after an error halt and restart. An illegal command or a read
 error in the look-ahead window is acted on only when the head reaches
-it.
+it. In a ring of fewer than 16 entries the window does not reach past
+the ring's end.
 
 Command errors
 ~~~~~~~~~~~~~~
@@ -1855,6 +2082,10 @@ Fault outcomes
      - Prefetch dropped. No record, no overflow.
    * - PIN fault
      - PIN_STATUS FAULT. No record, no overflow.
+   * - Stage-1 page fault (0x10) or guest-page fault (0x11), PRE = 1
+     - Transaction terminated with the page-request hint. No record,
+       no overflow and no stall, whatever STALL, SUPPRESS and FQ_CTRL.EN
+       are.
    * - FQ_CTRL.EN = 0
      - Transaction terminated. No record, no overflow.
    * - SUPPRESS = 1 in a valid device context
@@ -1906,6 +2137,157 @@ fault MSI sets FQ_STATUS.WERR and IRQ_STATUS.FQ_WERR and sends no
 further MSI until software has cleared the enabled fault-queue bits after
 the error. The rise that the error itself causes, when software cleared
 the bits while the failed MSI was in flight, sends no MSI.
+
+Page requests
+-------------
+
+A device whose context has PRE=1 handles its own page faults. A demand
+transaction that takes a stage-1 page fault or a guest-page fault ends
+at once with a local error response that carries the page-request hint
+(RUSER[0] or BUSER[0]), and no fault record is written. The device then
+sends a page request on its port's page-request channel. The block
+records it in the page-request queue, software makes the page present
+and answers with a PRGR command, the block sends the page response on
+the port's page-response channel, and the device retries. Nothing waits
+inside the block while software works. Access faults, context faults
+and prefetch faults are not changed by PRE.
+
+Taking a request
+~~~~~~~~~~~~~~~~
+
+Each port's page-request channel has a one-entry buffer, and
+``prq_ready`` is 1 while it is empty. The block takes one page request
+at a time into the central pipeline, choosing among the full buffers
+round robin. A port's request is taken only while its response buffer
+(see `Page responses`_) can also hold the automatic answer of the
+request, and only once the port's previous request has been recorded or
+answered. The requests of one port are therefore recorded and answered
+in the order the port sent them. Requests of different ports may be
+recorded in any order.
+
+The context stage resolves the device ID and the process ID exactly as
+for a translation, directory walk and process-table entry included. A
+request with ``prq_pid_valid`` = 0 uses process ID 0. The context is the
+one that the context stage holds when the request passes it.
+
+Outcome
+~~~~~~~
+
+A request is recordable when the directory mode is TWO_LEVEL and its
+device context is valid, has no fault, is not in FAULT_ALL mode and has
+PRE=1. Exactly one of the following happens to every request taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome
+   * - Not recordable (a context fault, PRE=0, FAULT_ALL, directory
+       mode OFF or BARE)
+     - LAST=1: automatic answer, code 1 (invalid request). LAST=0:
+       dropped.
+   * - Recordable, PQ_CTRL.EN = 0 or PQ_STATUS.WERR = 1
+     - LAST=1: automatic answer, code 15 (response failure). LAST=0:
+       dropped.
+   * - Recordable, ring full
+     - LAST=1: automatic answer, code 0 (success). LAST=0: dropped.
+       PQ_STATUS.OVF and IRQ_STATUS.PQ_OVF are set in both cases.
+   * - Recordable, free slot
+     - The record is written (see `Page-request records`_).
+
+A request that is recorded gets no automatic answer. Software answers
+the group with a PRGR. A device that receives success for a full ring
+retries, faults again and asks again.
+
+Page-request queue
+~~~~~~~~~~~~~~~~~~
+
+The page-request queue is a ring of 2^PQ_SIZE records at PQ_BASE and
+follows the rules of the fault queue. The block writes records at
+PQ_TAIL, and software reads them from PQ_HEAD and advances PQ_HEAD. The
+ring holds at most 2^PQ_SIZE - 1 records. The free-slot count is
+2^PQ_SIZE - 1 minus the records in the ring minus the records queued
+and not yet acknowledged. Up to four records can be queued for writing,
+and the next request can be taken while they are written. Records are
+written in the order they were queued. PQ_TAIL advances after the OKAY
+response of a record's write, and IRQ_STATUS.PRQ is set and PRQ_RECORD
+counts in the same cycle.
+
+An error response on a record write sets PQ_STATUS.WERR and
+IRQ_STATUS.PQ_WERR, and PQ_TAIL does not move. That record and every
+other record still queued or in flight become automatic answers with
+code 15 for LAST=1 and are dropped for LAST=0. A write already issued
+whose response arrives later does not move PQ_TAIL either. The ring
+stays stopped until software clears WERR.
+
+When software clears PQ_CTRL.EN, every record not yet written becomes an
+automatic answer in the same way. A write already issued completes, and
+its response, even OKAY, does not move PQ_TAIL and turns into the same
+automatic answer. PQ_STATUS.BUSY is 1 while a record is queued or being
+written, and software must wait for BUSY=0 before it reuses the ring's
+memory.
+
+With PQ_CTRL.MSI = 0 the page-request bits of IRQ_STATUS (PRQ, PQ_OVF,
+PQ_WERR) drive ``irq_o`` through IRQ_ENABLE. With PQ_CTRL.MSI = 1 they
+are still set but do not drive ``irq_o``, and one MSI write of
+PQ_MSI_DATA to PQ_MSI_ADDR is sent each time the OR of the enabled
+page-request bits changes from 0 to 1, with the error rules of the
+fault-queue MSI (see `Fault interrupt and MSI`_), PQ_STATUS.WERR and
+IRQ_STATUS.PQ_WERR taking the place of the fault queue's bits.
+
+Page responses
+~~~~~~~~~~~~~~
+
+Each port has a response buffer of two entries, sent on its
+page-response channel in the order they were placed. A response carries
+the device ID, process ID, process-ID valid bit and group index of its
+request or PRGR and the code. Its process ID is 0 when the valid bit
+is 0.
+While a request of the port is in the central pipeline or its record is
+queued, one entry is reserved for its automatic answer, and the
+reservation ends when the answer is placed or the record's write is
+acknowledged. PRQ_AUTO counts every automatic answer placed.
+
+A PRGR places its response in the buffer of the port it names if an
+entry is free and not reserved. Otherwise it completes at once without
+a response, and CQ_STATUS.PRGR_FULL and IRQ_STATUS.PRGR_FULL are set,
+so that a device that stops taking responses never holds up the command
+queue. Software reissues the PRGR or resets the device.
+
+PRGR
+~~~~
+
+PRGR sends a page response with the code, device ID, process ID and its
+valid bit and group index of the command to the named port. It is
+executed in ring order and retires when its response has been placed or
+refused. A PRGR among the eight commands that follow a waiting SYNC is
+executed early once that SYNC has sent its flip marker to every port
+(step 3), if no other SYNC lies between the two. Its response then
+reaches the port after every invalidation marker that the SYNC waits
+for, so a device sees it only after every micro-TLB has applied those
+invalidations. CQ_HEAD still moves in ring order, and an early PRGR
+retires without acting again when the head reaches it. A command of the
+window that could not be read stops the search for early PRGRs behind
+it, because it may be a SYNC. An illegal command does not.
+
+A PRGR that a device may need before a waiting SYNC can complete must
+therefore be written among the eight commands that follow that SYNC,
+with no other SYNC between them. Unlike RESUME, a page response has no
+register path, so a PRGR further away or behind a second SYNC waits for
+the first SYNC, which can then wait for ever.
+
+Order with invalidations and SYNC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A page request carries the stale flag of a request in the central path
+(see `Stale requests`_). SYNC step 2 also waits until every page request
+that entered the context stage before an invalidation that retired
+before the SYNC has had its record acknowledged (PQ_TAIL moved) or its
+automatic answer placed, a record turned into an automatic answer
+included, or has been dropped. Software disables page requests for a
+device by clearing PRE, issuing INVAL_CTX for the device and a SYNC.
+After that SYNC no record of a request taken before it can appear.
 
 Invalidation rules
 ------------------
@@ -2058,7 +2440,8 @@ Clock enables
 Every unit except the register block and the power controller has its
 own clock enable: the four translation buffer units, the request
 arbiter, the context cache, the main TLB, the walk cache, the walker,
-the command queue, the fault queue and the memory interface. A unit's
+the command queue, the fault queue, the page-request unit and the
+memory interface. A unit's
 enable is on in a cycle when the unit is busy, when a request, response
 or marker arrives at it, or when either was true in one of the
 PWR_CTRL.IDLE_HYST cycles before. With IDLE_HYST = 0 the enable is on
@@ -2115,12 +2498,15 @@ change two cycles after it. The block leaves reset in the run state and
      - 1
      - ``qdeny_o`` falls once the block sees ``qreqn_i`` high.
 
-On a request the upstream ports stop accepting AR and AW (AxREADY low),
-while W beats of accepted writes and every response still flow. The
+On a request the upstream ports stop accepting AR and AW (AxREADY low)
+and the page-request channels stop accepting requests (``prq_ready``
+low), while W beats of accepted writes and every response, page
+responses included, still flow. The
 command queue stops after the command in execution retires, and a SYNC
 in progress completes first. The block then waits until every
 downstream transaction has had its response, and every walk, directory
-walk, prefetch, record write and MSI write has finished. After this
+walk, prefetch, record write (page-request records included), MSI
+write and page request in the central pipeline has finished. After this
 drain, in invalidate mode (PWR_CTRL.QMODE = 1), every micro-TLB and
 same-page filter, the main TLB and superpage array (pinned entries
 included), the walk cache and the context cache are cleared. In retain
@@ -2131,17 +2517,21 @@ of these holds during the drain:
 
 * a transaction is stalled on a fault,
 * an upstream ARVALID or AWVALID is high,
+* a ``prq_valid`` input is high,
+* a page request waits in a port's request buffer, or a page response
+  waits in a port's response buffer,
 * at the end of the drain, the command queue is enabled and CQ_HEAD
   differs from CQ_TAIL.
 
-While stopped, the upstream ports accept nothing and the command queue
-fetches nothing. The register port stays usable, and the SoC may stop
+While stopped, the upstream ports and the page-request channels accept
+nothing and the command queue fetches nothing. The register port stays usable, and the SoC may stop
 the clock. In invalidate mode it may also remove power from the
 TLB arrays, whose contents are not used again. The block runs again
 once ``qacceptn_o`` has risen.
 
-``qactive_o`` is the OR of the ARVALID and AWVALID inputs of the four
-upstream ports, ``apb_psel`` and a registered busy flag. The busy flag
+``qactive_o`` is the OR of the ARVALID, AWVALID and ``prq_valid``
+inputs of the four upstream ports, ``apb_psel`` and a registered busy
+flag. The busy flag
 is set when any unit clock enable is on, or when the command queue is
 enabled without error and CQ_HEAD differs from CQ_TAIL. ``qactive_o``
 is combinational from these inputs so that it can wake a block whose
@@ -2167,7 +2557,8 @@ ends at the first rising edge at which ``rst_ni`` is high again.
 
    * - Outputs while in reset
      - Value
-   * - Upstream AWREADY, WREADY, ARREADY, BVALID, RVALID
+   * - Upstream AWREADY, WREADY, ARREADY, BVALID, RVALID,
+       ``prq_ready``, ``prs_valid``
      - 0
    * - Downstream and walker-port AWVALID, WVALID, ARVALID, BREADY,
        RREADY
@@ -2177,14 +2568,16 @@ ends at the first rising edge at which ``rst_ni`` is high again.
    * - ``qacceptn_o``
      - 1
    * - ``qactive_o``
-     - OR of the upstream ARVALID and AWVALID inputs and ``apb_psel``
+     - OR of the upstream ARVALID, AWVALID and ``prq_valid`` inputs and
+       ``apb_psel``
 
 Reset returns every register to its reset value and clears every
 valid bit (micro-TLBs, same-page filters, main TLB and superpage array
 with their pinned bits, walk cache, context cache), the miss buffers,
 every walk, the epochs and outstanding counts, stalled transactions,
-slot reservations, command-queue state, the performance counters and
-the Q-channel state. Memory is not touched. The SRAM contents of the
+slot reservations, command-queue state, the page-request and
+page-response buffers with their reservations, the page-request queue's
+queued records, the performance counters and the Q-channel state. Memory is not touched. The SRAM contents of the
 main TLB are not used after reset, because the valid bits are flops.
 
 A reset drops every transaction in flight. Accepted upstream
@@ -2194,9 +2587,11 @@ the block must therefore be reset with it. An AtomicCompare, record
 write or MSI write in flight at the reset may or may not have reached
 memory.
 
-In the first cycle after reset the upstream AWREADY and ARREADY are
-high, so an address transfer can complete in that cycle, and an APB
-transfer can start in it. After reset CTRL.DIR_MODE is OFF, so such a
+In the first cycle after reset the upstream AWREADY and ARREADY and
+every ``prq_ready`` are high, so an address transfer or a page request
+can complete in that cycle, and an APB transfer can start in it. A page
+request taken then is resolved with the directory mode OFF, so it is
+answered with code 1 when LAST=1. After reset CTRL.DIR_MODE is OFF, so such a
 transaction is terminated with SLVERR and no record.
 
 Ordering and concurrency
@@ -2306,9 +2701,35 @@ accept every order.
        waiting command is taken after at most two other operations (a
        replay and a port request).
    * - Requests of several ports in one cycle
-     - The arbiter grants one per cycle among ports holding a credit.
-       The order between ports is free, and each port receives its
-       responses in the order its requests were granted.
+     - The arbiter grants one per cycle among ports holding a credit,
+       and the page-request unit is one more requester with one credit
+       of its own. The order between ports is free, and each port
+       receives its responses in the order its requests were granted.
+   * - Page requests of several ports
+     - One page request is in the central pipeline at a time. The order
+       of records and answers between ports is free. Within a port it
+       is the order of the requests.
+   * - Page request and an invalidation or SYNC
+     - The request uses the context the context stage holds when it
+       passes. SYNC step 2 waits for every page request that entered
+       the context stage before the SYNC's invalidations (see `Order
+       with invalidations and SYNC`_).
+   * - Page request and a ring disable, a full ring or a write error
+     - See `Page-request queue`_. A request whose outcome is decided in
+       the cycle PQ_CTRL.EN is written or in the cycle after it may see
+       either value of EN. A request whose outcome meets a record
+       write's error response in one cycle is treated as if it came
+       just before the error, so a record queued then is turned into an
+       automatic answer at once.
+   * - PRGR and a full response buffer
+     - The PRGR completes without a response and sets PRGR_FULL. A
+       buffer entry freed by a response handshake in the cycle the PRGR
+       executes may or may not be used by it.
+   * - PRGR and a waiting SYNC
+     - See `PRGR`_.
+   * - Quiesce and page requests
+     - See `Q-channel`_. A request presented during the drain, or
+       waiting in a buffer, or a response waiting, denies the quiesce.
    * - Faults of several requests
      - Each fault gets its own slot, and records are written in the
        order of reservation. The order between faults of different
