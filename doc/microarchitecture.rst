@@ -25,8 +25,11 @@ port.
                                      └────────────┤
                                      lgn_fltq ◄───┘ faults
 
-   lgn_cmdq, lgn_ctx_cache, lgn_ptw, lgn_fltq ─► lgn_mem_if ─► mw_axi (64-bit)
+   lgn_cmdq, lgn_ctx_cache, lgn_ptw, lgn_fltq, lgn_prq ─► lgn_mem_if ─► mw_axi (64-bit)
    lgn_regs (APB4, counters, irq)      lgn_pwr_ctrl (clock enables, Q-channel)
+
+   s0..s3 page requests ─► lgn_prq ─► lgn_xreq_arb (fifth requester)
+   s0..s3 page responses ◄─ lgn_prq ◄─ outcomes (router), PRGR (lgn_cmdq)
 
 There is one clock and one synchronous reset. The quiesce request is
 the only asynchronous input and passes through a synchronizer wrapper.
@@ -44,20 +47,22 @@ Units
    * - ``lgn_tbu`` (x4)
      - Upstream slave and downstream master of one port: micro-TLB,
        same-page filters, next-page prefetch, miss buffer, per-ID and
-       AW ordering, local error responses, epoch counts.
+       AW ordering, local error responses with the page-request hint,
+       epoch counts.
      - 32-entry fully associative micro-TLB with four context slots,
        16-entry miss buffer, tracker for 32 downstream transactions.
        The three sizes are parameters of the unit.
    * - ``lgn_xreq_arb``
-     - Grants one translation request per cycle among the ports that
-       hold a credit, and routes responses and markers back to each port
-       in the order it accepted them.
+     - Grants one request per cycle among the ports and the page-request
+       unit while they hold a credit, routes responses and markers back
+       to each port in the order it accepted them, and hands the outcome
+       of a page request to the page-request unit.
      - Credit counters, one response register.
    * - ``lgn_ctx_cache``
      - Maps {device ID, process ID} to a context, walks the two-level
        directory and the process table, and keeps the size predictor of
        each context.
-     - 16-entry fully associative cache, 17-entry miss buffer.
+     - 16-entry fully associative cache, 18-entry miss buffer.
    * - ``lgn_main_tlb``
      - Selects the operation that enters the pipeline, looks up the
        set-associative and superpage arrays, pins entries, filters hits
@@ -75,20 +80,26 @@ Units
        four 64 x 64 register-file macros and one entry of flops, with its
        stale flags in flops.
    * - ``lgn_cmdq``
-     - Fetches the command ring, issues invalidations, pins and resumes,
-       and sequences SYNC with its MSI.
+     - Fetches the command ring, issues invalidations, pins, resumes and
+       page responses, and sequences SYNC with its MSI.
      - Command buffer with eight look-ahead entries.
    * - ``lgn_fltq``
      - Reserves record slots, writes records, reports overflow and
        sends the fault interrupt or MSI.
      - Free-slot count, record buffer.
    * - ``lgn_regs``
-     - APB4 slave, configuration and status, interrupt, performance
-       counters.
+     - APB4 slave, configuration and status of the command, fault and
+       page-request queues, interrupt, performance counters.
      - Registers.
    * - ``lgn_pwr_ctrl``
      - Per-unit clock enables, idle hysteresis, Q-channel handshake.
      - Hysteresis counters, Q-channel state.
+   * - ``lgn_prq``
+     - Page-request and page-response channels of the four ports, the
+       page-request ring's record writes, automatic answers, PRGR
+       delivery, its MSI.
+     - One-entry request buffer and two-entry response buffer per port,
+       four-entry record buffer, ring tail.
    * - ``lgn_mem_if``
      - Only master of the walker port: round-robin read and write
        arbitration, fixed ID map, AtomicCompare.
@@ -149,7 +160,12 @@ next lookup and the next state of the prefetch registers, and
 registered, so the micro-TLB compare of that port starts from a flop.
 
 A miss, a transaction that has to wait for its turn, and a prefetch
-each take one of 16 miss-buffer entries, shared by both channels. A miss
+each take one of 16 miss-buffer entries, shared by both channels. The
+three ports of the lookup may each take an entry in one cycle. The
+k-th of them takes the free entry whose rank among the free entries
+below it is k, and the ranks come from a prefix tree of counts that
+saturate at three, which keeps the depth and the fan-out of the free
+flags low in front of every entry's write. A miss
 to a page that is already pending waits on that entry instead of
 sending a second request. Reads keep per-ID order and writes keep AW
 order, because the TBU holds no write data. Translations of queued
@@ -191,22 +207,57 @@ from the router clears matching micro-TLB entries and both filters in
 the cycle it arrives. A flip marker toggles the epoch and drops every
 translation still held by an unbound transaction.
 
+An answer with the page-request status terminates its owner exactly as a
+fault does, and the transaction table keeps one hint bit per entry for the
+local error response. The bit is written with every answer that an entry
+takes as owner of its miss-buffer entry and cleared when the entry is
+allocated, so only a terminated entry can hold it. It travels with the ID
+and length of a terminated read into the register of the error burst, and
+with the ID of a terminated write into the B buffer, so RUSER is set on
+every beat of that burst and BUSER on its B through the same output
+registers as the rest of R and B. A transaction that waits on the miss-buffer
+entry of another looks up again after an answer it cannot use, as after a
+fault, and gets the hint with the answer to its own request. Responses from
+downstream and the other local errors carry user 0, and the downstream user
+inputs are not read. A prefetch answered with the page-request status is
+dropped like a prefetch fault.
+
 Request arbiter and response router
 -----------------------------------
 
-Each port has four credits, and the command queue has one for PIN
-requests. A credit returns when its request leaves the main-TLB stage,
-whether it was answered there or handed to the walker, so a port with
-walks outstanding still reaches the main TLB. The context miss buffer
-has 17 entries, one per credit, and the walker request queue has 65
-entries, one per miss-buffer entry of every port plus the pin. Neither
-can overflow, so the pipeline never stalls and responses to the TBUs
-need no ready signal.
+Each port has four credits, the command queue has one for PIN
+requests, and the page-request unit has one (PRQ_CREDITS). A credit
+returns when its request leaves the main-TLB stage, whether it was
+answered there or handed to the walker, so a port with walks
+outstanding still reaches the main TLB. The credit of a page request
+comes back with ``credit.page_req`` set and never counts for its port.
+The context miss buffer has 18 entries, one per credit, and the walker
+request queue has 65 entries, one per miss-buffer entry of every port
+plus the pin, because a page request never reaches the walker. Neither
+can overflow, so the pipeline never stalls and responses to the TBUs need
+no ready signal.
+
+The four ports and the page-request unit are served round robin in the
+order port 0 to port 3, then the page-request unit, so a waiting
+requester with a credit is passed by at most four grants. A grant that the context stage refuses is held
+on its requester until it is taken.
 
 The router accepts responses from the TLB stage and the walker, and
 markers from the command queue, into one order per port. It returns
 them in that order, so a marker never overtakes a response accepted
-before it.
+before it. The outcome of a page request (its port, whether the context
+stage passed it, and its stale flag) goes to the page-request unit from
+the same register, in the cycle in which a port would have seen it. The
+router also tells that unit in every cycle in which an invalidation
+marker leaves the register. Neither can be refused.
+
+A demand translation that ends in a stage-1 or guest page fault on a
+context with PRE set writes no fault record and never stalls, whatever
+STALL and SUPPRESS say. The router passes it without asking the fault
+queue for room and answers the TBU with ``TBU_PAGE_REQ``, which the TBU
+ends like a termination with the page-request hint on its R and B
+beats. Prefetches, PINs, access faults and context faults follow the
+fault queue's rules whatever PRE says.
 
 Central pipeline
 ----------------
@@ -244,6 +295,15 @@ errors are answered here but still pass through the TLB stage, so
 every response leaves the pipeline in order. An INVAL_CTX operation
 clears its entries as it passes this stage.
 
+A page request is looked up, parked behind a directory walk and
+replayed like a translation, and keeps its stale flag the same way. It always leaves
+this stage resolved. It passes (``XS_OK``) only when the directory mode
+is TWO_LEVEL and the context is valid, without error, not FAULT_ALL and
+has PRE set. Otherwise it leaves with ``XS_FAULT`` and the context's
+cause, which is CAUSE_NONE when the directory is OFF or BARE or PRE is
+clear. Its address is not checked against the context's formats, and
+it never touches the size predictor or the sticky bits.
+
 The replay grant is chosen a cycle ahead and held in flops, one bit an
 entry with its index beside it, so the replayed request is selected from
 registers into the lookup and the output register. Each cycle the
@@ -280,6 +340,9 @@ count, because the superpage array is compared on every first probe. A miss on t
 the other in the next free slot, and a hit there updates the predictor
 unless the request is stale.
 The superpage array is compared in parallel with the first probe.
+A page request arrives resolved and leaves the compare stage unchanged,
+so it is not looked up or counted as a lookup. Every response carries
+PRE of its context as ``ctx_pre`` for the router.
 
 Lookups and second probes take the SRAMs before fills. Fills are blind
 writes of one way held in a queue of eight, and each fill passes a
@@ -484,7 +547,9 @@ the walker answers every attached request, each checked for permission
 on its own, queues the main-TLB fill and fills the walk cache. A walk
 whose requests are stale fills nothing. Before a fault response leaves,
 the walker asks the fault queue for a record slot and learns in the same
-cycle whether the transaction stalls or terminates.
+cycle whether the transaction stalls or terminates. Each attached
+request keeps the STALL, SUPPRESS, PIDE and PRE bits of its own context,
+and its response carries them.
 
 Each of the walk cache's three arrays has WC_ENTRIES entries, 16 in the
 shipped build. A fill replaces an entry with the same tag, else a free
@@ -531,27 +596,158 @@ in one read, and runs them one at a time. A read stops at the tail, at
 the end of the ring and at the end of a 4 KiB page (256 commands), so no
 walker-port read crosses a page. Invalidations are sent into the pipeline, PIN uses
 the command queue's credit, and RESUME goes straight to the named TBU.
+PRGR is registered, offered to the page-request unit for one cycle and
+retired in that cycle, whether the unit placed the response or refused
+it. A refusal pulses ``prgr_full`` to the register block, so a port that
+takes no responses never stops the queue.
+
 SYNC runs its five steps in order: wait for invalidations and scans to
-finish, wait until no stale request remains, send an epoch flip marker,
-wait until every TBU's previous-epoch count is zero, then write the MSI
-or raise the interrupt. While a SYNC waits it keeps up to eight later
-commands in its buffer and runs the RESUME commands among them, since a
-bound write may wait on a stalled read. The RESUME register in the
-register block reaches the TBUs directly for a RESUME further away.
+finish, wait until no stale request or page request remains, send an
+epoch flip marker, wait until every TBU's previous-epoch count is zero,
+then write the MSI or raise the interrupt. The page-request unit marks
+its held requests stale in the cycle an invalidation marker leaves the
+router, and the main TLB reports the invalidation done only a cycle
+after the router took that marker, so step 2, which is looked at a
+cycle after the done count reaches zero, always sees those flags. The
+spacing is kept by the registered done pulse and the registered count
+and is not asserted. While a SYNC waits it keeps up
+to eight later commands in its buffer and runs the RESUME commands among
+them, since a bound write may wait on a stalled read. Once its flip
+marker has been taken it also runs the first PRGR among them that has no
+other SYNC before it, one per cycle, because a bound write may equally
+wait on a page response. A command with a read error stops that search,
+since it may be a SYNC. The buffer marks every command run early, and the
+head retires a marked command without running it again, also after an
+error halt. The look-ahead takes the buffer's 16 slots in ring order, so
+in a ring of fewer than 16 entries it does not see past the ring's end.
+The RESUME register in the register block reaches the TBUs directly for a
+RESUME further away.
 
 The fault queue keeps a free-slot count that already subtracts the
 slots reserved for records not yet written, and answers the walker in
 the cycle it asks. It writes one record at a time and moves the tail
 only after the write response.
 
+Register block
+--------------
+
+The register block holds the configuration of the three rings and
+reads their indices and busy flags from the units. The page-request
+queue follows the fault queue's rules. Its base and size take writes
+only while the ring is disabled and ``lgn_prq`` reports it idle, and
+``lgn_prq`` clears its own tail when it sees the enable rise. Sticky
+status and interrupt bits keep an event that arrives in the cycle of
+their clearing write.
+
+Each queue whose MSI bit is set takes its interrupt bits (2 to 4 for the
+fault queue, 5 to 7 for the page-request queue) off ``irq_o`` and
+instead asks its unit for one MSI write each time the OR of its enabled
+bits rises. A failed MSI sets the queue's WERR, which would raise that
+OR again, so the next MSI of that queue is blocked until software has
+cleared its enabled bits. PRGR_FULL always drives ``irq_o``.
+
+Counter clears are decoded in the setup phase of the APB write, so the
+late address of the access phase reaches no counter.
+
+Page-request unit
+-----------------
+
+``lgn_prq`` takes page requests from the four ports into the central path,
+writes the records of the page-request ring and returns page responses to
+the devices. It owns one request buffer and one response buffer per port,
+a record buffer and the ring's tail.
+
+Each port's request channel has a one-entry buffer. Its ready is a
+flop that is set while the buffer is empty, gated by ``hold_i``, which
+is itself a flop of the power controller, so the channel stops in the
+first cycle of a drain, as the address channels do. A round-robin pick chooses among the full buffers whose port
+holds no reservation and has at most one response buffered. Nothing is
+picked while a page request is in the central path or during a hold. The
+pick loads the register that drives ``req_out``, keeps the whole request
+for its outcome and reserves a response entry of its port. The request
+counts as in the central path from the pick until its outcome arrives,
+so at most one is there and the unit needs no credit count of its own.
+
+The outcome is taken in the cycle the router delivers it. ``record`` set
+and the ring open (PQ_CTRL.EN set for more than one cycle, no WERR, no
+write error seen and not yet shown in WERR) lead to a record when a slot
+is free. The other cases are answered at once, and a request with
+last=0 is then dropped instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - Ring
+     - Result
+   * - ``record`` = 1
+     - open, slot free
+     - record queued, the reservation kept until its write is answered
+   * - ``record`` = 1
+     - open, full
+     - success (0), PQ_STATUS.OVF set
+   * - ``record`` = 1
+     - disabled or stopped by a write error
+     - response failure (15)
+   * - ``record`` = 0
+     - any
+     - invalid request (1)
+
+The record buffer holds four entries. A port holds at most one
+reservation, so it never holds more records than there are ports. The
+free-slot count is registered as in the fault queue and subtracts every
+record held. Records are written one at a time as four 64-bit beats at
+PQ_BASE + 32 x PQ_TAIL, and PQ_TAIL moves on the OKAY response, which
+also releases the port's reservation and counts PRQ_RECORD. An MSI
+request of the register block is written ahead of the next record.
+
+While the ring is closed, every record held is taken back. A counter of
+records to take back is set to the number held in every cycle in which
+EN is clear, WERR or the local stop flag is set, or a write fails. The
+records at the head of the buffer are then answered with response
+failure (or dropped for last=0) one a cycle. A record whose write is
+already issued stays at the head until its response arrives, and that
+response then moves neither the tail nor anything else, whether OKAY or
+not. The local stop flag is set by an error response to a record or MSI
+write and held until WERR is
+seen, so that no record is issued or completed in the cycles before the
+register block shows the error.
+
+Each port's response buffer holds two entries. In one cycle it can lose
+its head to the device and take an automatic answer and a PRGR, in that
+order. ``rsp_valid`` and the head come from flops. A PRGR is accepted
+when the port's entries, its reservation and a pick for that port in the
+same cycle leave room. An automatic answer for a request without a
+valid process ID carries PID 0, as a PRGR does. An automatic answer of
+an outcome and one of a taken-back record never fall in one cycle,
+because the outcome goes first and the record waits, so PRQ_AUTO counts
+at most one event a cycle.
+
+Every held record has a stale flag, set by an outcome delivered stale
+and by every ``inval_valid`` while it is held. ``prq_stale`` is the OR of
+those flags, of ``inval_valid`` while any record is held, and of a stale
+outcome or one in the cycle of ``inval_valid``, so it is already high in
+the cycle of the invalidation. ``pending_o`` is the OR of the request
+buffers' full flags and the response buffers' valid flags. ``busy_o``
+adds the request in the central path, reservations, the ring writer, a
+pending MSI and changes of EN or PQ_HEAD, which keep the clock running
+until the free count follows them. The response channel is not blocked
+by a hold, because a valid response must stay until taken, and the
+quiesce is denied while ``pending_o`` is set.
+
 Memory interface
 ----------------
 
 The memory interface is the only master on the walker port. Walk slots
 use their slot number as ID, and the directory walker, the command
-queue and the fault queue have fixed IDs of their own. Reads and
-writes are each arbitrated round robin, and an error response goes back
-to its requester, which turns it into an access fault or a queue error.
+queue, the fault queue and the page-request unit have fixed IDs of
+their own. Reads are arbitrated round robin among the walker, the
+directory walker and the command queue, and writes among the walker,
+the command queue, the fault queue and the page-request unit. The
+writers other than the walker keep their tags in order in a FIFO each,
+so their write responses return in request order. An error response
+goes back to its requester, which turns it into an access fault or a
+queue error.
 
 Power
 -----
@@ -566,12 +762,16 @@ only for an access.
 
 The Q-channel handshake drains the block: the ports stop taking
 addresses, the command queue finishes its current command, and the
-power controller waits for downstream transactions, walks, syncs and
-queue writes. In invalidate mode it then clears every cache. A stalled
-transaction, an upstream address during the drain, or commands left in
-an enabled queue deny the request. ``qactive_o`` is an OR of the
-upstream address valids, ``apb_psel`` and a registered busy flag, so it
-can wake a block whose clock has been stopped.
+power controller waits for downstream transactions, walks, syncs,
+queue writes and the page-request unit. In invalidate mode it then
+clears every cache. A stalled transaction, an upstream address during
+the drain, or commands left in an enabled queue deny the request. A
+page request presented during the drain, or a request or response
+waiting in a page-request buffer, also denies it, because the device
+may owe a bound write that the drain waits for. ``qactive_o`` is an OR
+of the upstream address valids, the page-request valids, ``apb_psel``
+and a registered busy flag, so it can wake a block whose clock has been
+stopped.
 
 Budgets
 -------
