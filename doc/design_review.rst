@@ -360,6 +360,63 @@ made, and each row names the test or run that covers it.
        uses them, and an invalidation in that cycle also stops the fills.
      - ``make formal`` ``ptw`` slots (``a_stale_slot``,
        ``a_stale_answer``), ``ptw_unit``
+   * - PR1
+     - A copy engine with PRE=1 has a write bound in epoch *e* whose data
+       waits on a read that ended with the page-request hint. The ring
+       holds a SYNC and then the PRGR for the read's page. The SYNC
+       waits in step 4 for the write's B, the write for its data, the
+       device for the page response, and the PRGR for the SYNC.
+     - hang
+     - A PRGR among the eight commands after a waiting SYNC runs early
+       once that SYNC has sent its flip markers to every port, if no
+       other SYNC lies between them. The head still moves in ring order.
+     - ``top_prq_races`` CopyEngineSyncThenPrgr, ``cmdq_unit``,
+       ``make formal`` ``cmdq`` prgr and ``cmdq_fetch``,
+       ``make model-variants`` (sync_protocol PR variants)
+   * - PR2
+     - A device is asked to quiesce before it sends its page request.
+       The drain takes no page request and waits for the device's bound
+       write, which waits for the page response, and nothing denies the
+       request.
+     - hang
+     - A page request presented during the drain, or one waiting in a
+       request buffer, or a response waiting in a response buffer,
+       denies the quiesce. While quiesced a page request asserts
+       QACTIVE.
+     - ``top_prq_races`` QuiesceDeniedByPageRequest,
+       QuiesceWithPageResponsesWaiting
+   * - PR3
+     - A record write gets an error response, or software disables the
+       ring with records queued. The tail never moves, so a later SYNC
+       waits for ever and the device never gets its answer, and a write
+       after the disable lands in memory that software has taken back.
+     - hang, memory corruption
+     - The automatic answer stays reserved until the record write is
+       acknowledged. A write error stops the ring, and that record and
+       every queued one become automatic answers (response failure for
+       last=1), as do queued records when the ring is disabled. These
+       count as done for the SYNC.
+     - ``top_prq_races`` RecordWriteErrorAndDisable, ``top_prq``
+       RecordWriteError and DisableWithRecordInFlight, ``prq_unit``,
+       ``make formal`` ``prq`` flow
+   * - PR4
+     - After an invalidate-mode quiesce every port parks four context
+       misses, a PIN parks as the 17th, and a page request parks as the
+       18th in a 17-entry context miss buffer that has no stall path.
+     - lost answer, hang
+     - The context miss buffer holds the sum of all credits, 18.
+     - ``top_prq_races`` ParkedContextMissesAfterQuiesce,
+       ``ctx_cache_unit``
+   * - PR5
+     - A device under reset stops taking page responses with two
+       buffered. The next PRGR for its port waits at the head of the
+       command queue, and every guest's invalidations and SYNCs behind
+       it wait too.
+     - hang
+     - A PRGR that finds its port's buffer full completes at once with
+       CQ_STATUS.PRGR_FULL and the interrupt.
+     - ``top_prq_races`` ResponsesRefusedWhilePrgrsArrive, ``top_prq``
+       PrgrToFullBuffer, ``cmdq_unit``, ``prq_unit``
    * - M1
      - A read faults in stall mode while the router is busy, so its stall
        response waits. Software sees the record and writes the RESUME
@@ -394,7 +451,33 @@ made, and each row names the test or run that covers it.
        second probe, and read data that cannot move on is dropped and
        read again.
      - ``make model-variants`` (HOLD_READ_DATA), ``main_tlb_unit``
+   * - M4
+     - A page request's outcome leaves the router just ahead of the
+       marker of the INVAL_CTX that follows a cleared PRE. If SYNC step 2
+       looks while that marker is still in the router, the page-request
+       unit has not yet marked the request stale, the SYNC completes, and
+       the device's record is written after it.
+     - ordering (record after the disabling SYNC)
+     - Step 2 is looked at only after the invalidation's marker has left
+       the router. The main TLB reports the invalidation done a cycle
+       after the router took the marker, and the command queue looks at
+       step 2 a cycle later still, so the page-request unit's stale flags
+       already cover the request.
+     - ``make model-variants`` (EARLY_STALE_CHECK), ``top_prq``
+       PreClearedThenInvalidated
+   * - M5
+     - A copy engine's PRGR is written behind a second SYNC, or more than
+       eight commands behind the waiting SYNC. It never runs early, and
+       the first SYNC waits for the device for ever.
+     - hang
+     - No fix in the block: a page response has no register path. The
+       specification requires software to write such a PRGR among the
+       eight commands after its SYNC with no other SYNC between, and the
+       known-issues list states the limit.
+     - ``top_prq_races`` PrgrNotEarlyPastSecondSyncOrWindow
 
-Rows M1 to M3 come from the protocol models, which the document
+Rows PR1 to PR5 come from a review of the page-request interface in the
+plan, made the same way by a reviewer who had the requirements and the
+whole plan. Rows M1 to M5 come from the protocol models, which the document
 "Protocol models" describes. Each model variant undoes one decision and must show its
 counterexample.

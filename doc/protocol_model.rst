@@ -624,9 +624,9 @@ Results
      - Seconds
      - Outcome
    * - ``sync_protocol.m``
-     - 3,189,222
-     - 9,670,502
-     - 100
+     - 3,232,977
+     - 9,937,030
+     - 139
      - clean
    * - ``tlb_pipeline.m``
      - 4,594,631
@@ -644,33 +644,33 @@ Results
      -
      - not run to the end
    * - ``sync_protocol.m``, ``FLIP_KEEPS_HELD``
-     - 367,689
-     - 1,020,045
-     - 2
+     - 606,580
+     - 1,793,390
+     - 10
      - DR13 found
    * - ``sync_protocol.m``, ``REPLAY_LOOKS_UP``
-     - 2,809,485
-     - 8,546,592
-     - 119
+     - 2,830,266
+     - 8,716,512
+     - 122
      - DR14 found
    * - ``sync_protocol.m``, ``COMMANDS_FIRST``
-     - 3,183,034
-     - 9,651,592
-     - 138
+     - 3,226,789
+     - 9,918,120
+     - 116
      - DR14 found
    * - ``sync_protocol.m``, ``MERGE_BY_PAGE``
-     - 797,571
-     - 2,251,284
-     - 7
+     - 784,385
+     - 2,297,512
+     - 6
      - DR15 found
    * - ``sync_protocol.m``, ``RING_RESUME_ONLY``
-     - 1,895,424
-     - 5,641,877
-     - 33
+     - 2,251,071
+     - 6,842,459
+     - 20
      - DR16 found
    * - ``sync_protocol.m``, ``RECORD_BEFORE_RESPONSE``
-     - 14,389
-     - 34,933
+     - 21,062
+     - 52,004
      - 0
      - M1 found
    * - ``tlb_pipeline.m``, ``FORCED_FILL_FIRST``
@@ -729,10 +729,11 @@ either of their two properties. ``REPLAY_LOOKS_UP`` and
 because rumur decides a liveness property after exploration.
 
 ``make model`` took about 6 minutes 40 seconds, compiles included, and
-both models finished within five minutes. The rows of the
-``sync_protocol.m`` variants other than ``FLIP_KEEPS_HELD`` are from the
-run before the victim stage was modelled, because the message model has
-not changed since. The ``tlb_pipeline.m`` rows are from
+both models finished within five minutes. After the page requests were
+added it took 602 seconds at a load average between 7 and 17, and
+``tlb_pipeline.m``, unchanged, took 394 seconds of it. The
+``sync_protocol.m`` rows are from that run and from the model's
+variants run one by one after it. The ``tlb_pipeline.m`` rows are from
 ``make model-variants`` after the change, except the six V variants,
 which were run one by one through their ``model-run-`` targets. With
 the victim stage, the ``CLEAR_BEATS_FILL`` alternative takes more than
@@ -740,3 +741,263 @@ five minutes (563 seconds). The ``FORCE_ONLY_WHEN_FULL`` alternative,
 which explored the most states before the change, had not finished
 when these results were written, so it is not shown as clean. Both
 alternatives still have to be cut down to five minutes.
+
+Page requests
+-------------
+
+``sync_protocol.m`` follows the page-request interface in start states
+of its own, next to the release-1.0 ones. In three of them the device
+context has PRE set, page Q is unmapped, and the port's master
+is a copy engine. It reads page Q and then writes page P with the data
+of that read, and the write hits the micro-TLB, so it can be bound and
+issued downstream before the read has its data. The read page-faults,
+the walker answers with the hint instead of a fault record, and the TBU
+ends the read with SLVERR behind its ID order. The device then asks for
+page Q. The ring of page-request records starts free, full with a
+record of another device, or disabled, one start state each. In the
+fourth a device under reset has two page responses waiting
+in its port's buffer and takes neither, and the command ring holds a
+PRGR for its port.
+
+The page-request runs add the following to the units of the message
+model.
+
+Device
+   It sends a group of one or two page requests through its port's
+   one-entry request buffer, the last one with last=1, and waits for
+   the group's response. Success retries the read from its micro-TLB
+   lookup. Any other code ends the read with an error, which also gives
+   the copy engine's write its data.
+
+Page-request unit
+   A buffered request enters the central path while the unit holds its
+   credit and the port's response buffer can take one more response,
+   and that entry is reserved for it. The request has a request slot of
+   its own in the central path, so it is arbitrated, looked up at the
+   context stage, parked, replayed and marked stale as a translation
+   request is, and it passes the main-TLB stage unchanged. Its outcome
+   leaves the router in the port's order. A context with PRE=1, an
+   enabled ring without a write error, and a free slot queue a record.
+   Every other outcome answers a request with last=1 automatically
+   (invalid request, response failure, or success for a full ring) and
+   drops one with last=0. A queued record's write is issued and then
+   acknowledged with OKAY or an error. The tail moves on OKAY while the
+   ring is enabled. An error sets the write-error flag, and the error,
+   an OKAY after the ring was disabled, or disabling the ring while the
+   record waits to be issued each turn the record into an automatic
+   answer. An invalidation marker that leaves the router marks the held
+   record stale, and step 2 of a SYNC waits while a stale record is
+   held. The response buffer holds two responses.
+
+Software
+   The page-request handler reads the visible record and frees its
+   slot. For a record with last=1 it maps page Q and writes a PRGR with
+   code success to the command ring. Software may disable the ring at
+   any time. It either remaps page P and writes an INVAL of the page and
+   one SYNC, or clears PRE in the device context and writes an INVAL of
+   the context and one SYNC.
+
+Command queue
+   A PRGR runs in ring order, or early while a SYNC waits, when it is
+   within the look-ahead, no other SYNC lies between, and the SYNC's
+   flip marker has reached the port. A PRGR that finds its port's buffer
+   full, counting the reserved entry, completes with PRGR_FULL and puts
+   nothing in the buffer.
+
+The page-request runs leave out more than one port, so the record
+buffer never holds more than one record and records of two ports never
+interleave. The ring has one slot and the record has no fields. Also
+left out are MSI writes and interrupts, quiesce (PR2), the depth of the
+context miss buffer (PR4), context faults, process IDs, software that
+clears the write error or enables the ring again, and PRGR codes other
+than success. The device under reset is a start state rather than a
+state reached from a running device.
+
+.. list-table:: Properties of the page-request runs
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Property
+     - Checked as
+   * - Every page request that the device sends ends exactly once: its
+       record is written and the tail moved, it is answered
+       automatically, or it is dropped, and only a request with last=0
+       is dropped
+     - assertions at each end, and the liveness property
+       ``all work completes``
+   * - An automatic answer always finds the entry reserved for it
+     - assertions
+   * - Every page response reaches a device that waits for one
+     - unexpected-message error
+   * - No record of a device is written after the SYNC that followed
+       clearing its PRE and invalidating its context
+     - assertion at the tail move
+   * - A record is never written into a slot that software has not read
+     - assertion at the tail move
+   * - No deadlock, and all work completes
+     - as for the release-1.0 runs
+
+Page-request decisions
+~~~~~~~~~~~~~~~~~~~~~~
+
+1. A SYNC leaves step 1 only once the markers of its invalidations have
+   left the router. The page-request unit marks a held request stale in
+   the cycle a marker leaves, so a request whose outcome left the router
+   just ahead of the marker is not yet stale while the marker waits.
+   When step 2 looked in that window, the model wrote a record of the
+   device after the SYNC that cleared its PRE had completed. The command
+   queue meets the rule by timing. The router takes the marker in the
+   cycle of ``inval_done`` and delivers it in the next, and the queue
+   evaluates step 2 one cycle after its count of accepted markers has
+   reached zero. A queue that evaluates step 2 in the cycle of
+   ``inval_done`` would break it. The rule also applies to the release-1.0
+   runs, whose state count it lowers.
+2. An early PRGR waits until the SYNC's flip marker has reached the
+   port, and not only until it has been sent. Because of decision 1 both
+   readings of step 3 give the same result in the model, since the
+   invalidation markers have left the router before the flip is sent.
+3. The handler of the full-ring run frees the slot of the other
+   device's record at a time of its choosing. Until then every request
+   with last=1 is answered with success while page Q is still unmapped,
+   and the device retries, faults and asks again. Liveness holds
+   because the slot is always freed in the end.
+4. Page-request runs write one SYNC. A PRGR behind a second SYNC never
+   runs early, so the loop of PR1 hangs when software has two SYNCs
+   queued ahead of the PRGR. A run with a look-ahead of two and a second
+   SYNC in the page-request start states reported that deadlock in
+   60,006 states. A PRGR more than eight commands behind the waiting
+   SYNC hangs in the same way. The specification does not settle this
+   case, and the model leaves it out.
+
+Page-request findings
+~~~~~~~~~~~~~~~~~~~~~
+
+The model found decision 1 (M4) and the hang behind a second SYNC of
+decision 4 (M5). M4 is a timing rule that the specification leaves
+implicit, and M5 is a case that its rule for early PRGRs does not
+cover. Each variant below removes one decision, and
+``make model-variants`` runs them with the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Label
+     - Variant constant
+     - Property reported without the fix
+   * - PR1
+     - ``NO_EARLY_PRGR``
+     - deadlock
+   * - PR3
+     - ``SYNC_IGNORES_PRQ``
+     - record of a device after the SYNC that disabled its page
+       requests
+   * - PR5
+     - ``PRGR_WAITS_FULL``
+     - deadlock
+   * - M4
+     - ``EARLY_STALE_CHECK``
+     - record of a device after the SYNC that disabled its page
+       requests
+
+Page-request tests
+~~~~~~~~~~~~~~~~~~
+
+The device context has PRE set and page Q is unmapped in each test
+below, unless the test says otherwise.
+
+PR1, PRGR behind a waiting SYNC
+   Stimulus: PQ_CTRL.EN is set and the ring is empty. Page P is
+   cached in the port's micro-TLB, and software remaps it and writes an
+   INVAL of page P and a SYNC. A copy engine reads page Q and writes
+   page P with the data of that read, and the write is bound and issued
+   before the SYNC sends its flip marker. The read ends with SLVERR and
+   RUSER[0]=1, and the device sends a page request with last=1 for
+   page Q. When the record appears, software maps page Q and writes the
+   PRGR behind the SYNC.
+   Expected: the SYNC reaches step 4, the PRGR runs early, the device
+   receives code 0 and reads again, the write receives its data and its
+   B response, and the SYNC completes.
+   Seen without the early PRGR: the SYNC waits in step 4 for the write,
+   the write for the read, the device for its response, and the PRGR
+   for the SYNC.
+
+PR3, record write behind the disabling SYNC
+   Stimulus: the context cache is cold and the memory model holds back
+   the B response of page-request record writes. A read of page Q
+   misses the context cache, and its directory walk reads the context
+   with PRE set. Software then clears PRE and writes an INVAL of the
+   context and a SYNC. The read replays with the context of its walk,
+   ends with the hint, and the device sends a page request with
+   last=0, which is recorded. The record write is issued before the
+   INVAL executes, and its B response is held back until the SYNC would
+   otherwise have completed.
+   Expected: the SYNC completes only after the tail has moved, and no
+   record of the device appears after it.
+   Seen when step 2 ignores the page-request unit: the SYNC completes
+   while the record write is in flight, and the tail moves after it.
+
+M4, outcome just ahead of the invalidation marker
+   Stimulus: as for PR3, with the INVAL of the context reaching the
+   router in the cycle after the page request's outcome, so that the
+   marker follows the outcome directly.
+   Expected: the record is marked stale when the marker leaves the
+   router, and the SYNC completes only after the tail has moved.
+   Seen when step 2 looks while the marker is still in the router: the
+   record is not yet stale, the SYNC completes, and the tail moves
+   after it.
+
+PR5, PRGR for a device that takes no responses
+   Stimulus: the device holds ``sp_prs_ready`` low with two page
+   responses in its port's buffer. Software writes a PRGR for that
+   port, then an INVAL and a SYNC.
+   Expected: the PRGR completes at once with CQ_STATUS.PRGR_FULL and
+   IRQ_STATUS.PRGR_FULL set, and the INVAL and the SYNC complete.
+   Seen when a PRGR waits for room: the PRGR stays at the head of the
+   ring and the SYNC never completes.
+
+Page-request results
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Runs of the page-request model
+   :header-rows: 1
+   :widths: 40 18 18 12 12
+
+   * - Model or variant
+     - States
+     - Rules fired
+     - Seconds
+     - Outcome
+   * - ``sync_protocol.m``, page-request start states only
+     - 235,735
+     - 914,786
+     - 14
+     - clean
+   * - ``sync_protocol.m``, ``NO_EARLY_PRGR``
+     - 198,958
+     - 565,663
+     - 3
+     - PR1 found
+   * - ``sync_protocol.m``, ``SYNC_IGNORES_PRQ``
+     - 221,014
+     - 628,079
+     - 4
+     - PR3 found
+   * - ``sync_protocol.m``, ``PRGR_WAITS_FULL``
+     - 673
+     - 838
+     - 0
+     - PR5 found
+   * - ``sync_protocol.m``, ``EARLY_STALE_CHECK``
+     - 228,844
+     - 661,196
+     - 1
+     - M4 found
+
+The run of the whole model is in `Results`_. The first row is a copy
+of the model without the release-1.0 start states, so the release-1.0
+runs now hold 2,997,242 states, against 3,189,222 before decision 1.
+The variants ran through their ``model-run-`` targets. The release-1.0
+variants of ``sync_protocol.m`` were run again after the change, and
+each still reports its property. The run with two SYNCs of decision 4
+was also a copy of the model and is not a target.
