@@ -1533,11 +1533,15 @@ Walker-port transactions
      - 10
      - Record writes, 32 bytes (AWLEN 3, every WSTRB ``8'hFF``), and
        fault MSI writes.
+   * - Page-request queue
+     - 11
+     - Record writes, 32 bytes (AWLEN 3, every WSTRB ``8'hFF``), and
+       page-request MSI writes.
 
 An MSI write has AWSIZE ``3'b010`` and AWLEN 0, carries the 32-bit data
 on both halves of WDATA, and has WSTRB ``8'h0F`` when address bit 2 is 0
 and ``8'hF0`` when it is 1. Every read is ARSIZE ``3'b011`` and INCR.
-Several transactions can be outstanding on IDs 8 to 10, and their
+Several transactions can be outstanding on IDs 8 to 11, and their
 responses return in order as AXI4 requires for one ID. The walker port
 does not issue a burst that crosses a 4 KiB boundary. SLVERR and DECERR
 are error responses on R (any beat) and B. RREADY and BREADY do not wait
@@ -2218,13 +2222,16 @@ An error response on a record write sets PQ_STATUS.WERR and
 IRQ_STATUS.PQ_WERR, and PQ_TAIL does not move. That record and every
 other record still queued or in flight become automatic answers with
 code 15 for LAST=1 and are dropped for LAST=0. A write already issued
-whose response arrives later does not move PQ_TAIL either. The ring
-stays stopped until software clears WERR.
+whose response arrives later does not move PQ_TAIL either. An error
+response on a page-request MSI also sets PQ_STATUS.WERR (see below),
+and the records still queued or in flight become automatic answers in
+the same way. The ring stays stopped until software clears WERR.
 
 When software clears PQ_CTRL.EN, every record not yet written becomes an
 automatic answer in the same way. A write already issued completes, and
 its response, even OKAY, does not move PQ_TAIL and turns into the same
-automatic answer. PQ_STATUS.BUSY is 1 while a record is queued or being
+automatic answer, and an error response to it sets PQ_STATUS.WERR as
+on an enabled ring. PQ_STATUS.BUSY is 1 while a record is queued or being
 written, and software must wait for BUSY=0 before it reuses the ring's
 memory.
 
@@ -2385,7 +2392,7 @@ walk reads at most three entries (the level-1 entry, the device
 context and the process-table entry). A request that misses in the
 context cache is therefore answered before the context cache has
 issued 3 x (M + 1) directory reads after the miss, where M is the
-number of miss-buffer entries (17, so 54 reads), however many commands
+number of miss-buffer entries (18, so 57 reads), however many commands
 and port requests arrive.
 
 Where an invalidation takes effect
