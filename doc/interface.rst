@@ -2276,7 +2276,8 @@ for, so a device sees it only after every micro-TLB has applied those
 invalidations. CQ_HEAD still moves in ring order, and an early PRGR
 retires without acting again when the head reaches it. A command of the
 window that could not be read stops the search for early PRGRs behind
-it, because it may be a SYNC. An illegal command does not.
+it, because it may be a SYNC, and so does a command with the SYNC
+opcode whose reserved bits are set. Any other illegal command does not.
 
 A PRGR that a device may need before a waiting SYNC can complete must
 therefore be written among the eight commands that follow that SYNC,
@@ -2294,7 +2295,11 @@ before the SYNC has had its record acknowledged (PQ_TAIL moved) or its
 automatic answer placed, a record turned into an automatic answer
 included, or has been dropped. Software disables page requests for a
 device by clearing PRE, issuing INVAL_CTX for the device and a SYNC.
-After that SYNC no record of a request taken before it can appear.
+After that SYNC no record of a request taken before it can appear. A
+local error response with the hint that was decided before the SYNC
+can still reach the device after it, because a terminated transaction
+is not counted in the epochs. The page request that the device then
+sends is answered with code 1.
 
 Invalidation rules
 ------------------
