@@ -2299,7 +2299,7 @@ After that SYNC no record of a request taken before it can appear. A
 local error response with the hint that was decided before the SYNC
 can still reach the device after it, because a terminated transaction
 is not counted in the epochs. The page request that the device then
-sends is answered with code 1.
+sends is not recorded, and with LAST=1 it is answered with code 1.
 
 Invalidation rules
 ------------------
