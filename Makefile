@@ -17,7 +17,7 @@ SLANG ?= slang
 
 # small values of every unit size, read by lint and elab besides the shipped defaults,
 # so that a size parameter that does not reach its user fails the build
-REDUCED_PARAMS ?= UTLB_ENTRIES=8 MB_DEPTH=4 DS_OUTSTANDING=8 CTX_ENTRIES=4 CTX_MB_DEPTH=17 \
+REDUCED_PARAMS ?= UTLB_ENTRIES=8 MB_DEPTH=4 DS_OUTSTANDING=8 CTX_ENTRIES=4 CTX_MB_DEPTH=18 \
   TLB_SETS=64 SP_ENTRIES=4 TLB_FILLQ_DEPTH=4 WC_ENTRIES=4 WALK_SLOTS=2
 
 include tools/tools.mk
