@@ -567,7 +567,7 @@ A walker queue of up to 1,024 payload bits is held in flops. A larger
 one keeps its last entry in flops and the others in 64-bit lanes of
 single-port RAM through the RAM wrapper, which maps a lane of up to 64
 rows onto a 64 x 64 register-file macro used with one address. The
-shipped queue of 65 entries of 218 bits takes four such macros.
+shipped queue of 65 entries of 220 bits takes four such macros.
 
 A guest-page fault keeps its whole guest page in the walk slot (52
 bits), so the record holds the address beyond the range of the stage-2
