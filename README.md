@@ -4,13 +4,15 @@ Lignite-IOMMU is a system MMU for four AXI4 masters. It translates their
 DMA traffic through RISC-V two-stage page tables (Sv39 and Sv48 for stage 1,
 Sv39x4 and Sv48x4 for stage 2), selected per device context at run time.
 Software drives it through an APB4 register port and three rings in
-memory, a command queue, a fault queue and a page-request queue. Every unit except the register block and
-the power controller runs on its own gated clock.
+memory, a command queue, a fault queue and a page-request queue. Every
+unit except the register block and the power controller runs on its own
+gated clock.
 
-This is release 1.0 with the timing rework that closes full-design timing
-at 2.6 ns, and with the page-request interface, the first feature of the
-later work. The block reports 1.1 in its VERSION register (major 1,
-minor 1).
+This is release 1.0 with the page-request interface added, the first
+feature of the later work, and it is reported as version 1.1 in the
+VERSION register (major 1, minor 1). The timing rework of release 1.0
+closed full-design timing at 2.6 ns. With the page-request interface, one
+of four `make synth` runs misses it (see Known issues).
 
 ```
  s0..s3 AXI4 (128b, AxUSER = PID:DID) ──► TBU x4 ──────────────────► m0..m3 AXI4 (48b PA)
@@ -55,16 +57,10 @@ minor 1).
 - Fault queue with stall or terminate per context, overflow reporting and
   RESUME.
 - Page-request interface for recoverable device faults, in the manner of
-  PCIe PRI: with PRE set in its device context, a device's stage-1 or
-  guest-page fault ends at once with SLVERR and a hint on RUSER[0] or
-  BUSER[0], and no record. The device sends a page request on its port's
-  page-request channel, the block records it in a page-request ring in
-  memory or answers it by itself (invalid request, response failure, or
-  success for a full ring), software answers with the PRGR command, and
-  the page response returns on the port's page-response channel. PRGR
-  runs early behind a waiting SYNC, a PRGR for a full response buffer
-  completes at once with an error, and SYNC waits for page requests that
-  entered before its invalidations.
+  PCIe PRI. A page fault of a device whose context has PRE set ends with
+  SLVERR and a hint, and the page request that the device then sends is
+  recorded in a ring in memory or answered by the block itself, with
+  software's PRGR answer returned on the port's page-response channel.
 - Per-unit clock enables with idle hysteresis and a Q-channel quiesce
   handshake.
 - Unit sizes (micro-TLB, miss buffer, downstream tracker, context cache and
@@ -84,15 +80,16 @@ The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
 a clean clone of the page-request interface's RTL, on eight cores, every
 check up to the mutation run passed in about 79 minutes, of which coverage
-took 59; the mutation run then failed on five rows whose lines had moved
-or gone, which were corrected as described in `dv/mutants/README.rst`, and
-`make mutants` then passed on its own. The 360 tests are 359 that pass and
-one known issue (see Known issues).
+took 59. The mutation run then failed on rows whose lines had moved or
+gone. Six rows were corrected (the lines of m03, m27 and m35 had gone,
+those of m04, m06 and m11 had moved), as `dv/mutants/README.rst`
+describes, and `make mutants` then passed on its own. The 360 tests are
+359 that pass and one known issue (see Known issues).
 
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the synthesis and simulation builds |
-| `make test` | every suite of `dv/tests/suites.ini` on the team simulator: unit testbenches, top-level cocotb tests against the reference model, the model's own tests, and the target measurements |
+| `make test` | every suite of `dv/tests/suites.ini` on the simulator: unit testbenches, top-level cocotb tests against the reference model, the model's own tests, and the target measurements |
 | `make elab` | whole design read by synthesis: no combinational loop, undriven or multiply driven net, and every latch and warning matched to a waiver with its reason (see `tools/`) |
 | `make coverage` | line and branch coverage measured with Verilator |
 | `make formal` | SymbiYosys proofs |
@@ -103,7 +100,7 @@ one known issue (see Known issues).
 | `make gatesim` | the synthesized netlist of `make synth` in the simulator: one top-level test and the reset from unknown state (outside CI) |
 
 The tools behind each step, their versions and their commands are in
-`tools/README.rst`; synthesis and layout settings are described in
+`tools/README.rst`. Synthesis and layout settings are described in
 `syn/README.rst`.
 
 Spike is not a Debian package here, so the cross-check of stage-1 walks
@@ -129,11 +126,11 @@ limits of the customer's requirements.
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.4 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.7% of lines (3,881 of 3,894), 99.3% of branches (1,114 of 1,122), all 32 cover points hit, the page-request unit at 100% of its lines and branches | 90% each, every cover point | `make coverage` |
-| Formal proofs | 55 tasks of 15 harnesses, all pass: 51 proofs, every one unbounded (FIFO with and without a registered head, skid buffer, round-robin arbiter, request arbiter and router with the page-request requester, credit and hint, command queue and its fetch with early PRGRs, walker slots, steps, read bound of a whole walk and queue, context cache with the port-request wait, main-TLB pins, credits, victim stage, update port and covered entries, TBU order and completeness with the page-request hint, epoch count end to end, held translations, stale fills and micro-TLB invalidation, and the page-request unit: one request in the central path, no response-buffer overflow, every page request ends exactly once, records in each port's order), and 4 cover tasks that reach the cases the TBU order, TBU epoch, main-TLB and walker read-bound proofs are about | every proof decided, every cover reached | `make formal` |
-| Mutants killed | 41 of 43 rows killed, 2 waived as equivalent (m12, padding beats never sent; m39, a barrier test on slots that are always valid); 15 rows on the page-request interface's lines | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3): 605,098 to 606,477 cells, area 97,948 to 98,077 um2, worst setup slack 43.3, 13.3, 1.3 and -12.5 ps; the seed 3 run fails at two endpoints (see Known issues) | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed, no router DRC violation, worst setup slack 236.1 ps at WC and hold 15.8 ps at BC, each routed netlist proved equal to its RTL; the TBU, the main TLB and the walker at the reduced sizes of `syn/README.rst` (37,007, 34,674 and 32,786 cells); the page-request unit (6,016 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, and the fault queue and walk cache keep their figures | every net routed, no DRC, no negative slack | `make pnr` |
-| Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 44 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
+| Formal proofs | 55 tasks of 15 harnesses pass, 51 unbounded proofs and 4 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
+| Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
+| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 605,098 to 606,477 cells, an area of 97,948 to 98,077 um2 and worst setup slacks of 43.3, 13.3, 1.3 and -12.5 ps. The seed 3 run fails at two endpoints (see Known issues) | no negative slack | `make synth` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 236.1 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,007, 34,674 and 32,786 cells). The page-request unit (6,016 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, and the fault queue and the walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Gate-level check of the synthesized netlist (netlist of release 1.0's timing rework, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass on the timing rework's netlist, in about 44 minutes on a loaded machine. `make gatesim` was not run on the page-request RTL | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
@@ -152,14 +149,14 @@ Missed target
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis with the page-request interface misses 2.6 ns by 12.5 ps in one of four runs (`make synth` with `SYNTH_SEED=3`), at two endpoints from `rst_ni` into a TBU transaction table's dependency flags; the runs with the default seed and seeds 1 and 2 meet it with 43.3, 13.3 and 1.3 ps | the failing path's logic is the release's; the interface's own paths and the TBU miss buffer's allocation were shortened in three rounds of runs (`syn/README.rst`), after which the attempts stopped; the margins of 1.3 to 43.3 ps are below the 122 to 150 ps of the timing rework, and the reset's late arrival into the table's flags would need the same treatment as the walker's slot payload |
-| A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`top_latency` HitAfterTableChoice); with an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage; the specification states the case, and a hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
+| Full-design synthesis with the page-request interface misses 2.6 ns by 12.5 ps in one of four runs (`make synth` with `SYNTH_SEED=3`), at two endpoints from `rst_ni` into a TBU transaction table's dependency flags. The runs with the default seed and seeds 1 and 2 meet it with 43.3, 13.3 and 1.3 ps | the failing path's logic is the release's. The interface's own paths and the TBU miss buffer's allocation were shortened in three rounds of runs (`syn/README.rst`), and no further round was made. The margins of 1.3 to 43.3 ps are below the 122 to 150 ps of the timing rework, and the reset's late arrival into the table's flags would need the same treatment as the walker's slot payload |
+| A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`make test`, `top_latency` HitAfterTableChoice). With an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage. The specification states the case. A hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
 
 Failing test, known weakness against the specification
 
 | Item | Reason |
 | --- | --- |
-| `top_pin_fill_race` PinRacesFillsFastMemory fails: a PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned; the suite is marked as a known issue, so it does not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles; the main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
+| `top_pin_fill_race` PinRacesFillsFastMemory fails. A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned. The suite is marked as a known issue, so it does not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles. The main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
 
 Limits by design, stated by the specification or the microarchitecture
 
@@ -173,22 +170,22 @@ Limits by design, stated by the specification or the microarchitecture
 | Context errors are not cached | every new request to a device whose context is faulty walks the directory again |
 | At most four requests share one walk | a fifth request with the same key starts its own walk or waits in the walker queue |
 | A main-TLB fill that finds the fill queue full is dropped | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
-| A main-TLB answer that arrives in the cycle its channel chooses another ready entry waits 2 cycles more than alone, and a demand miss in the cycle a queued prefetch is sent reaches the arbiter one cycle later | the TBU's registered issue choice and its queued lookup-port requests, which the clock needs; the specification states both, and the hit stays within 10 cycles (`top_latency` AnswerAfterTableChoice 8, MissAfterPrefetch 7) |
+| A main-TLB answer that arrives in the cycle its channel chooses another ready entry waits 2 cycles more than alone, and a demand miss in the cycle a queued prefetch is sent reaches the arbiter one cycle later | the TBU's registered issue choice and its queued lookup-port requests, which the clock needs. The specification states both, and the hit stays within 10 cycles (`make test`, `top_latency` AnswerAfterTableChoice 8, MissAfterPrefetch 7) |
 | A parked context request replays one cycle later after its directory walk ends, and a previous epoch reads empty in the second cycle after its last response | the context cache's replay grant and the TBU's per-epoch completions are registered for the clock; each costs one cycle of a context miss or of a SYNC's step 4 |
-| A PRGR that a device needs before a waiting SYNC can complete hangs that SYNC when it is more than eight commands behind it or behind a second SYNC | a page response has no register path like RESUME's, so only the look-ahead of eight commands runs it early; the specification states the rule for software, and `top_prq_races` shows that such a PRGR is not run early (the sync-protocol model's copy with a second SYNC deadlocks) |
-| A command of the look-ahead window that could not be read stops the search for early PRGRs behind it, and in a ring of fewer than 16 entries the window of RESUME and PRGR does not reach past the ring's end | the unread command may be a SYNC; the command buffer takes its 16 slots in ring order; both are stated in the specification |
-| A port's next page request waits until its previous one has been recorded or answered | each port holds at most one reservation of its two-entry response buffer, which keeps each port's records in order; page requests of different ports overlap up to the four-entry record buffer |
+| A PRGR that a device needs before a waiting SYNC can complete hangs that SYNC when it is more than eight commands behind it or behind a second SYNC | a page response has no register path like RESUME's, so only the look-ahead of eight commands runs it early. The specification states the rule for software. `top_prq_races` shows that such a PRGR is not run early, and a copy of the sync-protocol model with a second SYNC deadlocks |
+| A command of the look-ahead window that could not be read stops the search for early PRGRs behind it, and in a ring of fewer than 16 entries the window of RESUME and PRGR does not reach past the ring's end | the unread command may be a SYNC, and the command buffer takes its 16 slots in ring order. The specification states both |
+| A port's next page request waits until its previous one has been recorded or answered | each port holds at most one reservation of its two-entry response buffer, which keeps each port's records in order. Page requests of different ports overlap up to the four-entry record buffer |
 | An early PRGR is offered two cycles after the command queue's look-ahead first finds it | the look-ahead result and the command are registered in turn for the clock |
-| SYNC step 2 sees the page-request unit's stale flags only because the main TLB reports an invalidation done a cycle after the router took its marker and step 2 is looked at a cycle later still | the spacing comes from registered signals and is not asserted; the sync-protocol model shows the record that a SYNC can miss without it (M4 in the protocol models) |
+| SYNC step 2 sees the page-request unit's stale flags only because the main TLB reports an invalidation done a cycle after the router took its marker and step 2 is looked at a cycle later still | the spacing comes from registered signals and is not asserted. The sync-protocol model shows the record that a SYNC can miss without it (M4 in the protocol models) |
 
 Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours; for the page-request interface `make synth` ran at the seeds given above, `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`); `make gatesim` was not run on this RTL, and its last result is that of the timing rework's netlist |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For the page-request interface `make synth` ran at the seeds given above, `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`). `make gatesim` was not run on this RTL, and its last result is that of the timing rework's netlist |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
-| The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage: `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states; the pipeline model itself took 394 s in the run of `make model` for the page-request interface, on a machine loaded by other runs, against 264 s before | the victim stage doubled the model, whose own run was cut by limiting PINs and invalidate-all in each run; the alternatives need the same cut. The sync-protocol model with page requests ran in 139 s (3,232,977 states) and its four new variants ran to their results |
-| The coverage builds of the context-cache and independent main-TLB testbenches take 25 to 54 minutes of verilation each | the limit of a build is 3,600 seconds; the independent main-TLB testbench took 3,211 s in the last run, close to it |
+| The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage. `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states. The pipeline model itself took 394 s in the run of `make model` for the page-request interface, on a machine loaded by other runs, against 264 s before | the victim stage doubled the model, whose own run was cut by limiting PINs and invalidate-all in each run, and the alternatives need the same cut. The sync-protocol model with page requests ran in 139 s (3,232,977 states) in `make model`, and its four new variants ran to their results |
+| The coverage builds of the context-cache and independent main-TLB testbenches take 25 to 54 minutes of verilation each | the limit of a build is 3,600 seconds. The independent main-TLB testbench took 3,211 s in the last run of `make coverage`, which is close to it |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
@@ -215,15 +212,15 @@ Limits of the proofs, the reference model and the tests
 | The top-level fill-set tests reach the victim and write stages' races by random timing and do not count them, and do not check which way a fill takes | the top level cannot see fills; the unit and independent main-TLB testbenches check every victim exactly and count each race |
 | The latency tests of a busy issue stage run on AR only | the arrangements place handshakes by hand on one channel; AW shares the stage's rules |
 | The context-cache proof's helper invariants of the registered replay grant are proved in the rules tasks only | the bound and wait tasks delete them and pass without them |
-| The page-request unit's proof shows that no page request ends twice and none is lost while held, not that a held record is eventually written or answered | the proof is of safety properties; the unit and top-level tests reach every end, and the helper invariants on the record buffer's rows are proved only, not run in simulation |
-| That an early PRGR runs exactly once is proved in two pieces, the look-ahead's take and mark in `cmdq_fetch` and the head's retire in `cmdq`, joined through the mark bit that the `cmdq` harness cuts out | that a mark is set only by a take follows from the command buffer's structure and is not proved; the decode of the slot flags is checked in simulation only, because the proof that read the slot memory found an induction counterexample judged unreachable |
-| The TBU hint proof follows the watched transaction only up to the start of its local error response | beyond it the proof rests on the per-burst property and the skid buffer's FIFO proof; the beat-by-beat check of each transaction runs in simulation |
+| The page-request unit's proof shows that no page request ends twice and none is lost while held, not that a held record is eventually written or answered | the proof is of safety properties. The unit and top-level tests reach every end. The helper invariants on the record buffer's rows are proved only and not run in simulation |
+| That an early PRGR runs exactly once is proved in two pieces, the look-ahead's take and mark in `cmdq_fetch` and the head's retire in `cmdq`, joined through the mark bit that the `cmdq` harness cuts out | that a mark is set only by a take follows from the command buffer's structure and is not proved. The decode of the slot flags is checked in simulation only, because a proof that read the slot memory failed induction. Its counterexample was not shown to be reachable or unreachable |
+| The TBU hint proof follows the watched transaction only up to the start of its local error response | beyond it the proof rests on the per-burst property and the skid buffer's FIFO proof. The beat-by-beat check of each transaction runs in simulation |
 | The reference model cannot predict which port gets the last free slots of the page-request ring, and decides a PRGR when CQ_TAIL is written | the full-ring tests fill the ring from one port, and the tests send no page request on a port while a PRGR for it is pending |
-| The one-cycle races of a page request's outcome against a change of PQ_CTRL.EN or a record write's error are not forced at the top level, and no top-level test has several record writes issued when an error arrives | `prq_unit` reaches both at random and counts them; the specification states the outcome of each race |
-| Some checks of `top_prq_races` rest on allowances of the test: no record write more than 16 cycles after a write error, at most one more write to memory after a disable, and a page request presented during a drain that is not taken at its first chance | the test cannot see inside the memory interface or hold the channel closed for the whole drain; the context miss buffer's 18 entries are reached by timing and not counted |
-| The quiesce flush waits for the main TLB's, the context cache's and the walker's stale flags, not for the page-request unit's | no page request can be stale after the drain, because the drain waits for the page request in the central path and for every record write; this is reasoned and not tested |
+| The one-cycle races of a page request's outcome against a change of PQ_CTRL.EN or a record write's error are not forced at the top level, and no top-level test has several record writes issued when an error arrives | `prq_unit` checks the outcome of such a race whenever its random traffic produces one, but does not count them, so how often they occur is not known. The specification states the outcome of each race |
+| Some checks of `top_prq_races` rest on allowances of the test: no record write more than 16 cycles after a write error, at most one more write to memory after a disable, and a page request presented during a drain that is not taken at its first chance | the test cannot see inside the memory interface or hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
+| The quiesce flush waits for the main TLB's, the context cache's and the walker's stale flags, not for the page-request unit's | no page request can be stale after the drain, because the drain waits for the page request in the central path and for every record write. This is reasoned and not tested |
 | The check of refused PRGRs in `prq_unit` uses an upper bound | the testbench does not predict the cycle in which a dropped last=0 request frees its reservation |
-| The sync-protocol model's page requests use one port and leave out quiesce, the context miss buffer's depth, context faults, process IDs, MSI and interrupts | cut to the smallest size at which a page request, a PRGR and a SYNC collide; the other cases are covered by the top-level tests |
+| The sync-protocol model's page requests use one port and leave out quiesce, the context miss buffer's depth, context faults, process IDs, MSI and interrupts | the model is cut to the smallest size at which a page request, a PRGR and a SYNC collide. The top-level tests reach each left-out case, though not every one together with a PRGR and a SYNC. Quiesce is reached in `top_prq_races` QuiesceDeniedByPageRequest and QuiesceWithPageResponsesWaiting, and the context miss buffer's depth in ParkedContextMissesAfterQuiesce. Context faults are reached in `top_prq` AutomaticAnswers, process IDs in GroupsOnFourPorts and MixedTrafficWithBackpressure, MSI in PageQueueMsi, and interrupts in FullRing, RecordWriteError and PrgrToFullBuffer |
 
 Features not yet built
 
