@@ -1,21 +1,25 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan, and who worked concrete cases through it.
-DR1 to DR12 come from that review. DR13 to DR17 come from a second
-review of the fixed plan. DR18 to DR20 were found in the built design.
-The fix of DR18 changed the plan's priority at the context stage, that
-of DR19 the order of accessed and dirty updates in a walk, and that of
-DR20 the main TLB's update port. DR21 to DR30 come from a review of the
-pipeline stages that were added so that the whole design meets its
-clock: the main TLB's victim stage, the TBU's issue stage and its queued
-lookup-port requests, the context cache's registered replay grant, the
-TBU's registered epoch completions and the walker's slot payload
-without reset. That review had the requirements, the plan and the
-changed microarchitecture, and no RTL. Every finding
-below was confirmed and fixed in the plan, or stated where no fix was
-made, and each row names the test or run that covers it.
+The plan was reviewed before design work with only the requirements and
+the plan at hand, by working concrete cases through it. DR1 to DR12 come
+from that review. DR13 to DR17 come from a second review of the fixed
+plan. DR18 to DR20 were found in the built design. The fix of DR18
+changed the plan's priority at the context stage, that of DR19 the order
+of accessed and dirty updates in a walk, and that of DR20 the main TLB's
+update port. DR21 to DR30 come from a review of the pipeline stages that
+were added so that the whole design meets its clock: the main TLB's
+victim stage, the TBU's issue stage and its queued lookup-port requests,
+the context cache's registered replay grant, the TBU's registered epoch
+completions and the walker's slot payload without reset. That review had
+the requirements, the plan and the changed microarchitecture, and no
+RTL. Rows PR1 to PR5 come from a review of the page-request interface in
+the plan, made with the requirements and the whole plan. Rows M1 to M5
+come from the protocol models, which the document "Protocol models"
+describes. Each model variant undoes one decision and must show its
+counterexample. Every finding below was confirmed and fixed in the plan,
+or stated where no fix was made, and each row names the test or run that
+covers it.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +376,7 @@ made, and each row names the test or run that covers it.
        other SYNC lies between them. The head still moves in ring order.
      - ``top_prq_races`` CopyEngineSyncThenPrgr, ``cmdq_unit``,
        ``make formal`` ``cmdq`` prgr and ``cmdq_fetch``,
-       ``make model-variants`` (sync_protocol PR variants)
+       ``make model-variants`` (NO_EARLY_PRGR)
    * - PR2
      - A device is asked to quiesce before it sends its page request.
        The drain takes no page request and waits for the device's bound
@@ -398,7 +402,8 @@ made, and each row names the test or run that covers it.
        count as done for the SYNC.
      - ``top_prq_races`` RecordWriteErrorAndDisable, ``top_prq``
        RecordWriteError and DisableWithRecordInFlight, ``prq_unit``,
-       ``make formal`` ``prq`` flow
+       ``make formal`` ``prq`` flow, ``make model-variants``
+       (SYNC_IGNORES_PRQ)
    * - PR4
      - After an invalidate-mode quiesce every port parks four context
        misses, a PIN parks as the 17th, and a page request parks as the
@@ -416,7 +421,8 @@ made, and each row names the test or run that covers it.
      - A PRGR that finds its port's buffer full completes at once with
        CQ_STATUS.PRGR_FULL and the interrupt.
      - ``top_prq_races`` ResponsesRefusedWhilePrgrsArrive, ``top_prq``
-       PrgrToFullBuffer, ``cmdq_unit``, ``prq_unit``
+       PrgrToFullBuffer, ``cmdq_unit``, ``prq_unit``,
+       ``make model-variants`` (PRGR_WAITS_FULL)
    * - M1
      - A read faults in stall mode while the router is busy, so its stall
        response waits. Software sees the record and writes the RESUME
@@ -475,9 +481,3 @@ made, and each row names the test or run that covers it.
        eight commands after its SYNC with no other SYNC between, and the
        known-issues list states the limit.
      - ``top_prq_races`` PrgrNotEarlyPastSecondSyncOrWindow
-
-Rows PR1 to PR5 come from a review of the page-request interface in the
-plan, made the same way by a reviewer who had the requirements and the
-whole plan. Rows M1 to M5 come from the protocol models, which the document
-"Protocol models" describes. Each model variant undoes one decision and must show its
-counterexample.
