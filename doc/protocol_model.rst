@@ -866,8 +866,9 @@ Page-request decisions
    queued ahead of the PRGR. A run with a look-ahead of two and a second
    SYNC in the page-request start states reported that deadlock in
    60,006 states. A PRGR more than eight commands behind the waiting
-   SYNC hangs in the same way. The specification does not settle this
-   case, and the model leaves it out.
+   SYNC hangs in the same way. The specification states the rule that
+   software must follow to avoid both cases, and the model leaves them
+   out.
 
 Page-request findings
 ~~~~~~~~~~~~~~~~~~~~~
