@@ -267,7 +267,7 @@ Page-request channels
 Each upstream port *p* has a page-request input channel with prefix
 ``sp_prq`` and a page-response output channel with prefix ``sp_prs``
 (for example ``s2_prq_addr``). Both use a valid/ready handshake with the
-AXI rules: a valid, once high, stays high with its payload unchanged
+AXI rules. A valid, once high, stays high with its payload unchanged
 until the handshake completes. The use of the channels is given in
 `Page requests`_.
 
@@ -1199,8 +1199,8 @@ with any write clearing the whole register.
      - RO, W1C
      - 0
      - [0] OVF (W1C), a request found the ring full. [1] WERR (W1C), a
-       record or page-request MSI write had an error response; while
-       set the ring is stopped. [2] BUSY (RO), a record is queued or
+       record or page-request MSI write had an error response. While it
+       is set the ring is stopped. [2] BUSY (RO), a record is queued or
        being written.
    * - 0x0AC
      - PQ_MSI_ADDR_LO
@@ -1266,11 +1266,11 @@ PQ_HEAD itself. Only the low CQ_SIZE (FQ_SIZE, PQ_SIZE) bits of the
 ring indices are used, and software must write values below the ring
 size.
 
-A status bit of IRQ_STATUS, CQ_STATUS, FQ_STATUS or PQ_STATUS whose event occurs in the same cycle as
-a write that clears it stays set. Changing CTRL.DIR_MODE, DDT_BASE or a
-directory or context in memory does not clear any cached state. Software
-issues INVAL_CTX or INVAL_ALL and then a SYNC to make the change
-visible to every later translation.
+A status bit of IRQ_STATUS, CQ_STATUS, FQ_STATUS or PQ_STATUS whose
+event occurs in the same cycle as a write that clears it stays set.
+Changing CTRL.DIR_MODE, DDT_BASE or a directory or context in memory
+does not clear any cached state. Software issues INVAL_CTX or INVAL_ALL
+and then a SYNC to make the change visible to every later translation.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -2596,10 +2596,10 @@ memory.
 
 In the first cycle after reset the upstream AWREADY and ARREADY and
 every ``prq_ready`` are high, so an address transfer or a page request
-can complete in that cycle, and an APB transfer can start in it. A page
-request taken then is resolved with the directory mode OFF, so it is
-answered with code 1 when LAST=1. After reset CTRL.DIR_MODE is OFF, so such a
-transaction is terminated with SLVERR and no record.
+can complete in that cycle, and an APB transfer can start in it. After
+reset CTRL.DIR_MODE is OFF, so such a transaction is terminated with
+SLVERR and no record. A page request taken then is resolved with the
+directory mode OFF, so it is answered with code 1 when LAST=1.
 
 Ordering and concurrency
 ------------------------
