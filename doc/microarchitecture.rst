@@ -239,8 +239,8 @@ no ready signal.
 
 The four ports and the page-request unit are served round robin in the
 order port 0 to port 3, then the page-request unit, so a waiting
-requester with a credit is passed by at most four grants. A grant that the context stage refuses is held
-on its requester until it is taken.
+requester with a credit is passed by at most four grants. A grant that
+the context stage refuses is held on its requester until it is taken.
 
 The router accepts responses from the TLB stage and the walker, and
 markers from the command queue, into one order per port. It returns
@@ -660,13 +660,14 @@ a record buffer and the ring's tail.
 Each port's request channel has a one-entry buffer. Its ready is a
 flop that is set while the buffer is empty, gated by ``hold_i``, which
 is itself a flop of the power controller, so the channel stops in the
-first cycle of a drain, as the address channels do. A round-robin pick chooses among the full buffers whose port
-holds no reservation and has at most one response buffered. Nothing is
-picked while a page request is in the central path or during a hold. The
-pick loads the register that drives ``req_out``, keeps the whole request
-for its outcome and reserves a response entry of its port. The request
-counts as in the central path from the pick until its outcome arrives,
-so at most one is there and the unit needs no credit count of its own.
+first cycle of a drain, as the address channels do. A round-robin pick
+chooses among the full buffers whose port holds no reservation and has
+at most one response buffered. Nothing is picked while a page request is
+in the central path or during a hold. The pick loads the register that
+drives ``req_out``, keeps the whole request for its outcome and reserves
+a response entry of its port. The request counts as in the central path
+from the pick until its outcome arrives, so at most one is there and the
+unit needs no credit count of its own.
 
 The outcome is taken in the cycle the router delivers it. ``record`` set
 and the ring open (PQ_CTRL.EN set for more than one cycle, no WERR, no
