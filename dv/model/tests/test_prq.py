@@ -417,12 +417,36 @@ def test_prgr_response(setup):
     ring = command_ring(setup)
     pages = model.page_requests
     command = Command(Opcode.PRGR, port=2, did=0x77, pid=0x55, pid_valid=True, group=0x101, code=ResponseCode.SUCCESS)
-    assert Command.decode(command.encode()) == Command.decode(command.encode())
-    assert Command.decode(command.encode()).is_legal()
+    dw0, dw1 = command.encode()
+    assert dw0 == 0x0A | 2 << 8 | 1 << 10 | 0 << 12 | 0x77 << 16 | 0x55 << 32 | 0x101 << 52
+    assert dw1 == 0
+    assert Command.decode([dw0, dw1]).is_legal()
     submit(model, ring, command)
     assert pages.missing_responses() == [(2, PageResponse(0x77, 0x55, True, 0x101, 0))]
     assert pages.response_seen(2, PageResponse(0x77, 0x55, True, 0x101, 0)) == []
     assert model.predicted_counter(PRQ_AUTO) == 0
+
+
+# each field alone at its widest value, against DW0[9:8] PORT, [10] PID_VALID, [15:12] CODE, [31:16] DID, [51:32] PID, [60:52] GROUP
+@pytest.mark.parametrize(
+    "fields, dw0",
+    [
+        ({"port": 3}, 0x0000_0000_0000_030A),
+        ({"pid_valid": True}, 0x0000_0000_0000_040A),
+        ({"code": 15}, 0x0000_0000_0000_F00A),
+        ({"did": 0xFFFF}, 0x0000_0000_FFFF_000A),
+        ({"pid": 0xFFFFF}, 0x000F_FFFF_0000_000A),
+        ({"group": 0x1FF}, 0x1FF0_0000_0000_000A),
+        ({"port": 3, "pid_valid": True, "code": 15, "did": 0xFFFF, "pid": 0xFFFFF, "group": 0x1FF}, 0x1FFF_FFFF_FFFF_F70A),
+    ],
+)
+def test_prgr_field_positions(fields, dw0):
+    command = Command(Opcode.PRGR, **fields)
+    assert command.encode() == [dw0, 0]
+    decoded = Command.decode([dw0, 0])
+    assert decoded.is_legal()
+    for name, value in fields.items():
+        assert getattr(decoded, name) == value
 
 
 def test_prgr_without_pid_valid_answers_pid_zero(setup):
