@@ -233,7 +233,7 @@ class PageRequestUnit:
         if not self.in_flight:
             return ["B response for a page-request record that was never written"]
         write = self.in_flight.popleft()
-        if not okay and not write.cancelled:
+        if not okay:
             self.stop_on_error()
             self.finish_cancelled(write)
             return []

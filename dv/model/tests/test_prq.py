@@ -394,6 +394,26 @@ def test_disable_with_a_record_in_flight(setup):
     assert model.registers[Reg.PQ_SIZE] == 2
 
 
+def test_error_on_a_disabled_ring_sets_werr(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    model.write_register(Reg.IRQ_ENABLE, Irq.PQ_WERR)
+    pages = model.page_requests
+    pages.request(0, request(group=1))
+    record_of(model, 0, request(group=1))
+    model.write_register(Reg.PQ_CTRL, 0)
+    assert not model.irq_status & Irq.PQ_WERR
+    assert pages.record_acknowledged(False) == []
+    assert model.registers[Reg.PQ_TAIL] == 0
+    assert model.read_register(Reg.PQ_STATUS) == (2, False)
+    assert model.irq_status & Irq.PQ_WERR
+    assert model.irq_line
+    assert pages.response_seen(0, request(group=1).response(ResponseCode.FAILURE)) == []
+    assert pages.missing_responses() == []
+    assert model.predicted_counter(PRQ_AUTO) == 1
+
+
 def test_enable_clears_the_tail(setup):
     model, _, _ = setup
     device(setup)
