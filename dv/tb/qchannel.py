@@ -18,6 +18,8 @@ class QChannel:
         self.command_reads = []
         self.outcome = None
         self.seen_cycle = None
+        self.legal = None
+        self.reasons = []
         test.env.walker.read_listeners.append(self.walker_read)
         test.env.walker.last_beat_listeners.append(self.walker_last_beat)
 
@@ -65,18 +67,22 @@ class QChannel:
                 return "accept"
         return None
 
-    async def quiesce(self, address_valid=False, during=None, limit=20_000):
+    async def quiesce(self, address_valid=False, during=None, limit=20_000, page_request_valid=False):
         """Request a quiesce, check the answer and the drain against the model, and return the answer.
 
         address_valid tells the model that the test raises an ARVALID or
-        AWVALID before the drain can have ended, by itself or in during().
+        AWVALID before the drain can have ended, by itself or in during(),
+        and page_request_valid the same for a prq_valid input.
         """
         test = self.test
         head, unretired = await self.unretired()
         stalled_before = bool(self.model.stalled)
+        page_reasons = self.model.page_requests.quiesce_reasons()
+        full = self.buffers_full()
         outcome = await self.request(limit, during)
         fetched = self.head_fetched(head, self.seen_cycle) if unretired == 1 else None
-        legal, reasons = self.model.quiesce_outcomes(address_valid, unretired, fetched)
+        legal, reasons = self.model.quiesce_outcomes(address_valid, unretired, fetched, page_request_valid, page_reasons, full)
+        self.legal, self.reasons = legal, reasons
         if stalled_before:
             legal = legal | {"deny"}
         test.logger.info(
@@ -94,6 +100,22 @@ class QChannel:
             test.check(not walker_busy, "quiesce accepted with a transaction on the walker port unfinished")
         self.outcome = outcome
         return outcome
+
+    def buffers_full(self):
+        """Ports whose page-request buffer holds a request: one of their requests is unresolved and prq_ready is low in the run state."""
+        dut = self.dut
+        if not int(dut.qacceptn_o.value) or int(dut.qdeny_o.value) or not int(dut.qreqn_i.value):
+            return []
+
+        # prq_ready alone is not used, because the block has been seen to hold it low from reset until the first page request
+        waiting = self.model.page_requests.waiting
+        return [
+            port
+            for port in range(4)
+            if waiting[port]
+            and not int(getattr(dut, f"s{port}_prq_valid").value)
+            and not int(getattr(dut, f"s{port}_prq_ready").value)
+        ]
 
     async def release(self, limit=200):
         """Raise qreqn_i and wait for the run state; return whether it came."""

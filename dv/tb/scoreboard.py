@@ -339,6 +339,8 @@ class Scoreboard:
     # page-request channels
 
     def page_request(self, port, request):
+        if self.model.quiesced:
+            self.error(f"port {port}: page request {request} taken while the block is stopped")
         self.model.page_requests.request(port, request)
 
     def page_response(self, port, response):

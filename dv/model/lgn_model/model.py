@@ -903,20 +903,32 @@ class IommuModel:
 
     # Q-channel
 
-    def quiesce_outcomes(self, address_valid=False, unretired=0, head_fetched=None):
+    def quiesce_outcomes(self, address_valid=False, unretired=0, head_fetched=None, page_request_valid=False, page_reasons=None, buffers_full=()):
         """The answers the block may give to a quiesce request, and the reasons for a deny.
 
         address_valid tells that an upstream ARVALID or AWVALID was high
         while the drain had not ended, unretired counts the commands between
         the block's CQ_HEAD and CQ_TAIL when it saw the request, and
         head_fetched tells whether the command at CQ_HEAD had been read by
-        then (None when its read was still in flight).
+        then (None when its read was still in flight). page_request_valid
+        tells that a prq_valid input was high during the drain,
+        page_reasons is page_requests.quiesce_reasons() taken when the
+        request was made (now when None), and buffers_full lists the ports
+        whose prq_ready was low with prq_valid low at that time.
         """
         reasons = []
         if self.stalled:
             reasons.append("stalled transaction")
         if address_valid:
             reasons.append("address valid during the drain")
+        if page_request_valid:
+            reasons.append("page request presented during the drain")
+        page_certain, page_possible = self.page_requests.quiesce_reasons() if page_reasons is None else page_reasons
+        reasons += page_certain
+        for port in buffers_full:
+            reason = f"page request waiting in the buffer of port {port}"
+            if reason not in reasons:
+                reasons.append(reason)
         ring_on = self.registers[Reg.CQ_CTRL] & 1
         if ring_on and self.registers[Reg.CQ_HEAD] != self.registers[Reg.CQ_TAIL] & (self.cq_entries - 1):
             reasons.append("commands left in the ring")
@@ -930,6 +942,8 @@ class IommuModel:
                 return {"accept", "deny"}, []
             if not head_fetched:
                 return {"deny"}, ["commands left in the ring"]
+        if page_possible:
+            return {"accept", "deny"}, []
         return {"accept"}, []
 
     def quiesce_accepted(self):
@@ -939,6 +953,7 @@ class IommuModel:
             broken.append(f"{len(self.open_syncs())} SYNC still open")
         if self.stalled:
             broken.append("stalled transactions left")
+        broken += self.page_requests.unfinished()
         self.quiesced = True
         if self.registers[Reg.PWR_CTRL] & 1:
             self.clear_caches()

@@ -357,6 +357,37 @@ class PageRequestUnit:
         else:
             self.stopped.discard(port)
 
+    # Q-channel
+
+    def quiesce_reasons(self):
+        """Deny reasons of the page-request channels: the certain ones, and whether a deny is possible without one."""
+        certain = []
+        possible = False
+        for port in range(PORTS):
+            kinds = [{option.kind for option in self.options(request)} for request in self.waiting[port]]
+            traced = sum(1 for options in kinds if DROP not in options)
+            answered = any(options == {ANSWER} for options in kinds)
+            due = sum(1 for entry in self.due[port] if entry.certain)
+            records = sum(1 for write in self.live_records() if write.port == port)
+            if port in self.stopped and (due or answered):
+                certain.append(f"page response waiting on port {port}")
+
+            # the port's reserved and full response entries are at most two, so one more is in its request buffer
+            if traced + records + due > RESPONSE_DEPTH:
+                certain.append(f"page request waiting in the buffer of port {port}")
+            if self.waiting[port] or self.due[port]:
+                possible = True
+        return certain, possible
+
+    def unfinished(self):
+        """Requests and record writes that a finished drain cannot have left."""
+        left = [f"record write of port {write.port} unacknowledged" for write in self.in_flight]
+        for port in range(PORTS):
+            for request in self.waiting[port]:
+                if all(option.kind != DROP for option in self.options(request)):
+                    left.append(f"page request {request} of port {port} neither recorded nor answered")
+        return left
+
     # registers
 
     def status(self):

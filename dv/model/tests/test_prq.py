@@ -725,3 +725,71 @@ def test_automatic_answer_without_pid_valid_carries_pid_zero(setup):
     pages.reset()
     pages.request(0, request(pid=0x1234, pid_valid=False))
     assert pages.response_seen(0, PageResponse(DID, 0, False, 5, ResponseCode.INVALID)) == []
+
+
+# Q-channel
+
+
+def test_quiesce_idle_page_channels_accept(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    assert model.quiesce_outcomes() == ({"accept"}, [])
+    assert model.quiesce_outcomes(page_request_valid=True) == ({"deny"}, ["page request presented during the drain"])
+
+
+def test_quiesce_denied_by_a_response_waiting(setup):
+    model, _, _ = setup
+    device(setup, pre=False)
+    page_ring(setup)
+    pages = model.page_requests
+    pages.stop_taking(2)
+    pages.request(2, request(group=1))
+    assert model.quiesce_outcomes() == ({"deny"}, ["page response waiting on port 2"])
+    pages.stop_taking(2, False)
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+
+
+def test_quiesce_denied_by_a_request_in_its_buffer(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    for group in range(2):
+        pages.request(1, request(group=group))
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+    pages.request(1, request(group=2))
+    assert model.quiesce_outcomes() == ({"deny"}, ["page request waiting in the buffer of port 1"])
+    record_of(model, 1, request(group=0))
+    assert model.quiesce_outcomes()[0] == {"deny"}
+    pages.record_acknowledged(True)
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+
+
+def test_quiesce_with_dropped_requests_is_not_certain(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    for group in range(3):
+        pages.request(0, request(group=group, last=False, did=0x99))
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+    assert pages.settle() == []
+    assert model.quiesce_outcomes() == ({"accept"}, [])
+
+
+def test_quiesce_accept_with_a_request_unfinished(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    pages.request(3, request(group=1))
+    assert model.quiesce_accepted() == [f"page request {request(group=1)} of port 3 neither recorded nor answered"]
+    model.quiesce_released()
+    record_of(model, 3, request(group=1))
+    assert model.quiesce_accepted() == ["record write of port 3 unacknowledged"]
+
+
+def test_quiesce_denied_by_a_full_buffer_seen(setup):
+    model, _, _ = setup
+    assert model.quiesce_outcomes(buffers_full=[2]) == ({"deny"}, ["page request waiting in the buffer of port 2"])
