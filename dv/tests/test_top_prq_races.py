@@ -20,10 +20,6 @@ CQ_ERR = 1 << 1
 CQ_PRGR_FULL = 1 << 10
 PRQ_WRITE_ID = 11
 
-# A record write already handed to the memory interface when the error response arrives may still
-# reach the walker port; later than this it was issued after the error, which the rules forbid.
-RECORD_WRITE_SLACK = 16
-
 SUCCESS = ResponseCode.SUCCESS
 INVALID = ResponseCode.INVALID
 FAILURE = ResponseCode.FAILURE
@@ -36,15 +32,38 @@ class PageRequestRaces(TopTest):
     def connect_phase(self):
         self.record_writes = []
         self.record_errors = []
+        self.record_responses = []
+        self.register_writes = []
+        self.presented = None
         self.env.sampler.callbacks.append(self.watch_record_writes)
 
     def watch_record_writes(self, cycle):
+        """Record writes as (handshake cycle, address, cycle AWVALID rose), B responses, and completed APB writes."""
         dut = self.dut
-        if int(dut.mw_axi_awvalid.value) and int(dut.mw_axi_awready.value) and int(dut.mw_axi_awid.value) == PRQ_WRITE_ID:
-            self.record_writes.append((cycle, int(dut.mw_axi_awaddr.value)))
+        valid = int(dut.mw_axi_awvalid.value) and int(dut.mw_axi_awid.value) == PRQ_WRITE_ID
+        if valid and self.presented is None:
+            self.presented = cycle
+        if valid and int(dut.mw_axi_awready.value):
+            self.record_writes.append((cycle, int(dut.mw_axi_awaddr.value), self.presented))
+        if not valid or int(dut.mw_axi_awready.value):
+            self.presented = None
         if int(dut.mw_axi_bvalid.value) and int(dut.mw_axi_bready.value) and int(dut.mw_axi_bid.value) == PRQ_WRITE_ID:
+            self.record_responses.append((cycle, int(dut.mw_axi_bresp.value)))
             if int(dut.mw_axi_bresp.value):
                 self.record_errors.append(cycle)
+        if int(dut.apb_psel.value) and int(dut.apb_penable.value) and int(dut.apb_pready.value) and int(dut.apb_pwrite.value):
+            self.register_writes.append((cycle, int(dut.apb_paddr.value), int(dut.apb_pwdata.value)))
+
+    async def write_reg_cycle(self, reg, value):
+        """Write a register and return the cycle of the APB completion, at which the write takes effect."""
+        count = len(self.register_writes)
+        await self.write_reg(reg, value)
+
+        # the APB master returns at the completing edge, which the sampler may not have seen yet
+        await RisingEdge(self.dut.clk_i)
+        done = [cycle for cycle, address, data in self.register_writes[count:] if address == reg and data == value]
+        self.check(len(done) == 1, f"APB writes of {reg.name} seen: {self.register_writes[count:]}")
+        return done[0] if done else self.cycle
 
     @property
     def pages(self):
@@ -189,7 +208,7 @@ class PageRequestRaces(TopTest):
 
 @pyuvm.test()
 class RecordWriteErrorAndDisable(PageRequestRaces):
-    """Records queued from four ports meet a write error, and later a ring disabled under them; SYNCs after both complete."""
+    """Records queued from four ports meet a write error, a SYNC waits for a held record write, and a ring is disabled under held records; SYNCs after each complete."""
 
     budget = 150_000
 
@@ -226,8 +245,9 @@ class RecordWriteErrorAndDisable(PageRequestRaces):
                 max(first_taken) < self.record_errors[0],
                 f"first requests taken at cycles {first_taken}, not all before the error response at {self.record_errors[0]}",
             )
-            late = [write for write in self.record_writes if write[0] > self.record_errors[0] + RECORD_WRITE_SLACK]
-            self.check(not late, f"record writes issued after the first error response at cycle {self.record_errors[0]}: {late}")
+            # a write whose AWVALID rose by the error response was issued before it and must complete
+            late = [write for write in self.record_writes if write[2] > self.record_errors[0]]
+            self.check(not late, f"record writes (handshake, address, AWVALID rose) issued after the first error response at cycle {self.record_errors[0]}: {late}")
         self.logger.info("write error: record writes %s, error responses at %s", self.record_writes, self.record_errors)
         await self.check_model_registers("after the write error")
         await self.read_reg(Reg.PQ_TAIL, expected=0)
@@ -256,6 +276,49 @@ class RecordWriteErrorAndDisable(PageRequestRaces):
         await self.check_model_registers("after recording again")
         await self.write_reg(Reg.PQ_HEAD, PORTS)
 
+        # a SYNC without MSI behind INVAL_CTX waits for a record whose write is held
+        await self.write_reg(Reg.IRQ_STATUS, 0x1FF)
+        await self.write_reg(Reg.IRQ_ENABLE, Irq.SYNC)
+        self.hold_walker_writes(True)
+        request = PageRequest(dids[2], PAGE_NUMBER + 0x280, group=0x58)
+        await self.send(2, request)
+        for _ in range(2_000):
+            if self.presented is not None:
+                break
+            await RisingEdge(self.dut.clk_i)
+        self.check(self.presented is not None, "the record write was never presented, so the case was not reached")
+        writes_before = len(self.record_writes)
+        await self.submit(Command(Opcode.INVAL_CTX, did=dids[2]), Command(Opcode.SYNC, irq=True))
+        await ClockCycles(self.dut.clk_i, 400)
+        self.check(int(self.dut.irq_o.value) == 0, "the SYNC completed while the record write was held")
+        self.check(await self.read_reg(Reg.CQ_HEAD) != self.ring.tail, "CQ_HEAD moved past the SYNC while the record write was held")
+        self.check(not await self.read_reg(Reg.IRQ_STATUS) & Irq.SYNC, "IRQ_STATUS.SYNC set while the record write was held")
+        released = self.cycle
+        self.hold_walker_writes(False)
+        completed = None
+        for _ in range(5_000):
+            await RisingEdge(self.dut.clk_i)
+            if int(self.dut.irq_o.value):
+                completed = self.cycle
+                break
+        self.check(completed is not None, "the SYNC never completed after the record write was released")
+        if completed is not None:
+            self.scoreboard.sync_check(self.model.sync_completed())
+        okays = [cycle for cycle, resp in self.record_responses if cycle > released and resp == 0]
+        self.logger.info("record write presented at %s, released at %d, OKAY at %s, SYNC interrupt at %s", self.record_writes[writes_before:], released, okays, completed)
+        self.check(len(self.record_writes) == writes_before + 1 and okays, f"record writes after the release {self.record_writes[writes_before:]}, OKAY responses {okays}")
+        if completed is not None and okays:
+            self.check(completed > okays[0], f"the SYNC completed at cycle {completed}, the record's OKAY came at {okays[0]}")
+        await self.wait_register(Reg.CQ_HEAD, 0xFFF, self.ring.tail)
+        await self.read_reg(Reg.PQ_TAIL, expected=PORTS + 1)
+        self.check(self.ring_words(PORTS) == request.record(2), f"record {[hex(word) for word in self.ring_words(PORTS)]}")
+        self.check(not self.responses(2, answered[2]), "the recorded request was answered")
+        await self.check_model_registers("after the SYNC behind a held record")
+        await self.write_reg(Reg.IRQ_STATUS, Irq.SYNC)
+        await self.write_reg(Reg.IRQ_ENABLE, 0x1FF)
+        await self.write_reg(Reg.PQ_HEAD, PORTS + 1)
+        base_slot = PORTS + 1
+
         # ring disabled while records wait behind held writes, a SYNC waiting on them
         self.hold_walker_writes(True)
         msi_count = len(self.scoreboard.msi_seen)
@@ -270,28 +333,35 @@ class RecordWriteErrorAndDisable(PageRequestRaces):
         await self.read_reg(Reg.PQ_STATUS, expected=PQ_BUSY)
         await self.submit(Command(Opcode.INVAL_CTX, did=dids[0]), self.sync_command(1))
         await ClockCycles(self.dut.clk_i, 200)
-        self.check(len(self.scoreboard.msi_seen) == msi_count, "the SYNC completed while records were held")
-        on_bus = int(self.dut.mw_axi_awvalid.value) and int(self.dut.mw_axi_awid.value) == PRQ_WRITE_ID
-        await self.write_reg(Reg.PQ_CTRL, 0)
-        disabled = self.cycle
+        disabled = await self.write_reg_cycle(Reg.PQ_CTRL, 0)
         await behind_task
         await ClockCycles(self.dut.clk_i, 100)
         self.hold_walker_writes(False)
         await self.wait_register(Reg.PQ_STATUS, PQ_BUSY, 0)
         idle = self.cycle
-        self.check(await self.wait_msis(msi_count + 1) is not None, "the SYNC behind the disabled ring never completed")
+        synced = await self.wait_msis(msi_count + 1)
+        self.check(synced is not None, "the SYNC behind the disabled ring never completed")
         for port in range(PORTS):
             await self.wait_responses(port, answered[port] + sum(request.last for request in held[port]))
         await self.quiet(400)
+
+        # only a write whose AWVALID rose before the disable took effect may still be handshaken
         after = [write for write in self.record_writes if write[0] > disabled]
-        self.logger.info("disable at cycle %d: record writes after it %s, one on the bus then: %s", disabled, after, bool(on_bus))
-        self.check(len(after) <= int(on_bus) + 1, f"{len(after)} record writes after the disable reached the block: {after}")
-        self.check(all(cycle <= idle for cycle, _ in after), f"record write after PQ_STATUS.BUSY read 0 at cycle {idle}: {after}")
-        written = [slot for slot in range(PORTS, self.pq_entries) if self.ring_words(slot) != self.poison(slot)]
+        self.logger.info("disable took effect at cycle %d: record writes (handshake, address, AWVALID rose) after it %s", disabled, after)
+        issued_late = [write for write in after if write[2] > disabled]
+        self.check(not issued_late, f"record writes issued after the disable took effect at cycle {disabled}: {issued_late}")
+        self.check(all(cycle <= idle for cycle, _, _ in after), f"record write after PQ_STATUS.BUSY read 0 at cycle {idle}: {after}")
+
+        # the SYNC comes after the answers of the requests taken before its INVAL_CTX
+        if synced is not None:
+            for port in (0, 2, 3):
+                answer = self.device_port(port).responses[answered[port]]["cycle"]
+                self.check(answer < synced, f"port {port}: the SYNC completed by cycle {synced}, before the answer at {answer}")
+        written = [slot for slot in range(base_slot, self.pq_entries) if self.ring_words(slot) != self.poison(slot)]
         self.check(len(written) == len(after), f"ring slots {written} written, {len(after)} record writes seen after the disable")
         for port in range(PORTS):
             self.check_answers(port, held[port], FAILURE, "disable", first=answered[port])
-        await self.read_reg(Reg.PQ_TAIL, expected=PORTS)
+        await self.read_reg(Reg.PQ_TAIL, expected=base_slot)
         await self.check_model_registers("after the disable")
         await self.sync()
 
@@ -406,11 +476,12 @@ class QuiesceRaces(PageRequestRaces):
         await self.write_reg(Reg.PQ_CTRL, PQ_EN)
         self.qchannel = QChannel(self)
 
-    async def denied(self, text):
-        """Independent check from the quiesce rules: the model has no page-request deny reason."""
-        outcome = await self.qchannel.request()
-        self.check(outcome == "deny", f"quiesce with {text} ended in {outcome}")
+    async def denied(self, text, **options):
+        """Quiesce, check the answer against the model and that the model asks for a deny."""
+        outcome = await self.qchannel.quiesce(**options)
+        self.check(self.qchannel.legal == {"deny"}, f"quiesce with {text}: the model allows {sorted(self.qchannel.legal)}, so the case was not reached")
         await self.qchannel.release()
+        return outcome
 
 
 @pyuvm.test()
@@ -431,15 +502,11 @@ class QuiesceDeniedByPageRequest(QuiesceRaces):
             await ClockCycles(self.dut.clk_i, 20)
             sent.append((self.cycle, self.start(1, request)))
 
-        # independent check from the quiesce rules, which the model does not know for page requests
-        outcome = await self.qchannel.request(during=present)
-        denied = self.cycle
-        self.check(outcome == "deny", f"quiesce with a page request presented during the drain ended in {outcome}")
+        await self.denied("a page request presented during the drain", during=present, page_request_valid=True)
         self.check(not walk.is_set(), "the walk ended before the page request came, so the case was not reached")
-        await self.qchannel.release()
         presented, task = sent[0]
         taken = await task
-        self.logger.info("page request presented after cycle %d, taken at %d, deny seen at %d", presented, taken, denied)
+        self.logger.info("page request presented after cycle %d, taken at %d", presented, taken)
 
         # an open channel takes a request at the second edge after send(), so a later handshake shows that the drain held it
         self.check(taken > presented + 2, f"the page request presented after cycle {presented} was taken at once, at {taken}, during the drain")
@@ -501,6 +568,44 @@ class QuiesceWithPageResponsesWaiting(QuiesceRaces):
         await self.wait_register(Reg.PQ_TAIL, 0xFFF, 1)
         self.check(self.ring_words(0) == request.record(3), f"record {[hex(word) for word in self.ring_words(0)]}")
         await self.check_model_registers("after the exit")
+
+
+@pyuvm.test()
+class QuiesceWithRequestInItsBuffer(QuiesceRaces):
+    """A page request waits in its channel buffer behind two records of its port, with no response waiting, and the quiesce is denied."""
+
+    async def body(self):
+        await self.prepare_quiesce()
+        await self.warm([(0, self.recording)])
+        self.hold_walker_writes(True)
+        requests = [PageRequest(self.recording, PAGE_NUMBER + 0x580 + index, group=0x28 + index) for index in range(3)]
+        for request in requests[:2]:
+            await self.send(0, request)
+        await ClockCycles(self.dut.clk_i, 300)
+
+        # a third request only when the second has left the buffer, so that exactly one waits there and none is presented
+        await ReadOnly()
+        if int(self.dut.s0_prq_ready.value):
+            await RisingEdge(self.dut.clk_i)
+            await self.send(0, requests[2])
+            await ClockCycles(self.dut.clk_i, 300)
+        else:
+            await RisingEdge(self.dut.clk_i)
+            requests = requests[:2]
+        self.logger.info("%d requests sent with the first record write held", len(requests))
+        self.check(self.presented is not None and not self.record_writes, "the first record write was not held on the walker port")
+        self.check(not self.device_port(0).responses, "a page response came for a recordable request")
+        await self.denied("a page request waiting in its buffer and no response waiting")
+
+        self.hold_walker_writes(False)
+        await self.wait_register(Reg.PQ_TAIL, 0xFFF, len(requests))
+        for slot, request in enumerate(requests):
+            self.check(self.ring_words(slot) == request.record(0), f"slot {slot}: record {[hex(word) for word in self.ring_words(slot)]}")
+        await self.quiet(100)
+        outcome = await self.qchannel.quiesce()
+        self.check(outcome == "accept", f"quiesce with the records written ended in {outcome}")
+        await self.qchannel.release()
+        await self.check_model_registers("after the quiesce")
 
 
 @pyuvm.test()
