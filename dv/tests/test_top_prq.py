@@ -455,7 +455,7 @@ class RecordWriteError(PageRequestTest):
 
 @pyuvm.test()
 class WriteErrorWithRecordsInFlight(PageRequestTest):
-    """Four ports record at once into a ring whose writes fail: every record already queued or written is answered too."""
+    """The first record write gets its error response while three more records wait behind held walker writes: none of them is issued after the error, and all are answered."""
 
     memory_latency = 150
 
@@ -465,20 +465,68 @@ class WriteErrorWithRecordsInFlight(PageRequestTest):
         self.stage1_device(directory, S1_DID, vmid=61, asid=1, pre=True)
         self.model.memory.error_pages.add(self.page_ring >> 12)
         await self.write_reg(Reg.PQ_CTRL, 1)
+        self.writes = []
+        self.errors_seen = []
+        self.presented = None
+        self.hold_writes = False
+        self.env.sampler.callbacks.append(self.watch_walker)
+        walker = self.env.walker
+        plain_respond = walker.respond
+
+        def respond():
+            plain_respond()
+            if self.hold_writes:
+                walker.drive("awready", 0)
+                walker.drive("wready", 0)
+
+        walker.respond = respond
         requests = [PageRequest(did=S1_DID, page=(VA >> 12) + port, pid=port, pid_valid=True, group=port, last=True) for port in range(4)]
-        tasks = [cocotb.start_soon(self.send(port, requests[port])) for port in range(4)]
+        await self.send(0, requests[0])
+        for _ in range(2_000):
+            if self.scoreboard.page_records:
+                break
+            await RisingEdge(self.dut.clk_i)
+        self.check(bool(self.scoreboard.page_records), "the first record write was not seen")
+
+        # hold the walker's AW and W so that the later records stay queued until the error response
+        self.hold_writes = True
+        tasks = [cocotb.start_soon(self.send(port, requests[port])) for port in range(1, 4)]
         for task in tasks:
             await task
+        for _ in range(2_000):
+            if self.errors_seen:
+                break
+            await RisingEdge(self.dut.clk_i)
+        self.check(bool(self.errors_seen), "the first record write got no error response")
+        await ClockCycles(self.dut.clk_i, 100)
+        self.hold_writes = False
         for port in range(4):
             seen = await self.wait_page_responses(port, 1)
             self.check(self.response_of(seen[0]) == requests[port].response(ResponseCode.FAILURE), f"port {port}: answer {seen[0]}")
         await self.quiet(2 * self.memory_latency)
-        self.logger.info("%d record writes issued before the error stopped the ring", len(self.scoreboard.page_records))
-        self.check(1 <= len(self.scoreboard.page_records) <= 4, f"{len(self.scoreboard.page_records)} record writes")
+        self.logger.info("record writes (handshake, AWVALID rose) %s, error responses %s", self.writes, self.errors_seen)
+
+        # a write whose AWVALID rose by the error response was issued before it and may complete
+        if self.errors_seen:
+            late = [write for write in self.writes if write[1] > self.errors_seen[0]]
+            self.check(not late, f"record writes issued after the error response at cycle {self.errors_seen[0]}: {late}")
+        self.check(len(self.writes) <= 2, f"{len(self.writes)} record writes, the first and at most one presented while held")
         await self.read_reg(Reg.PQ_TAIL, expected=0)
         await self.read_reg(Reg.PQ_STATUS, expected=2)
         await self.check_page_registers()
         await self.check_counters()
+
+    def watch_walker(self, cycle):
+        dut = self.dut
+        valid = int(dut.mw_axi_awvalid.value) and int(dut.mw_axi_awid.value) == 11
+        if valid and self.presented is None:
+            self.presented = cycle
+        if valid and int(dut.mw_axi_awready.value):
+            self.writes.append((cycle, self.presented))
+        if not valid or int(dut.mw_axi_awready.value):
+            self.presented = None
+        if int(dut.mw_axi_bvalid.value) and int(dut.mw_axi_bready.value) and int(dut.mw_axi_bid.value) == 11 and int(dut.mw_axi_bresp.value):
+            self.errors_seen.append(cycle)
 
 
 @pyuvm.test()
