@@ -333,6 +333,21 @@ class FullRing(PageRequestTest):
         self.check(int(self.dut.irq_o.value) == 1, "irq_o low with PQ_OVF enabled")
         await self.check_counters()
 
+        # a last=0 request alone meets the full ring
+        await self.write_reg(Reg.PQ_STATUS, 1)
+        await self.write_reg(Reg.IRQ_STATUS, Irq.PQ_OVF)
+        await self.read_reg(Reg.PQ_STATUS, expected=0)
+        self.check(int(self.dut.irq_o.value) == 0, "irq_o high after the overflow was cleared")
+        await self.send(1, request(10, last=False, page=13))
+        await self.quiet()
+        self.check(len(self.page_port(1).responses) == 1, f"a dropped request was answered: {self.page_port(1).responses[1:]}")
+        self.check(len(self.scoreboard.page_records) == 3, f"{len(self.scoreboard.page_records)} record writes with the ring full")
+        await self.read_reg(Reg.PQ_STATUS, expected=1)
+        await self.read_reg(Reg.PQ_TAIL, expected=3)
+        await self.check_page_registers()
+        self.check(int(self.dut.irq_o.value) == 1, "irq_o low after a last=0 request met the full ring")
+        await self.check_counters()
+
         # software takes two records and clears the overflow
         await self.write_reg(Reg.PQ_HEAD, 2)
         await self.write_reg(Reg.PQ_STATUS, 1)
