@@ -394,6 +394,26 @@ def test_disable_with_a_record_in_flight(setup):
     assert model.registers[Reg.PQ_SIZE] == 2
 
 
+def test_error_on_a_disabled_ring_sets_werr(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    model.write_register(Reg.IRQ_ENABLE, Irq.PQ_WERR)
+    pages = model.page_requests
+    pages.request(0, request(group=1))
+    record_of(model, 0, request(group=1))
+    model.write_register(Reg.PQ_CTRL, 0)
+    assert not model.irq_status & Irq.PQ_WERR
+    assert pages.record_acknowledged(False) == []
+    assert model.registers[Reg.PQ_TAIL] == 0
+    assert model.read_register(Reg.PQ_STATUS) == (2, False)
+    assert model.irq_status & Irq.PQ_WERR
+    assert model.irq_line
+    assert pages.response_seen(0, request(group=1).response(ResponseCode.FAILURE)) == []
+    assert pages.missing_responses() == []
+    assert model.predicted_counter(PRQ_AUTO) == 1
+
+
 def test_enable_clears_the_tail(setup):
     model, _, _ = setup
     device(setup)
@@ -417,12 +437,36 @@ def test_prgr_response(setup):
     ring = command_ring(setup)
     pages = model.page_requests
     command = Command(Opcode.PRGR, port=2, did=0x77, pid=0x55, pid_valid=True, group=0x101, code=ResponseCode.SUCCESS)
-    assert Command.decode(command.encode()) == Command.decode(command.encode())
-    assert Command.decode(command.encode()).is_legal()
+    dw0, dw1 = command.encode()
+    assert dw0 == 0x0A | 2 << 8 | 1 << 10 | 0 << 12 | 0x77 << 16 | 0x55 << 32 | 0x101 << 52
+    assert dw1 == 0
+    assert Command.decode([dw0, dw1]).is_legal()
     submit(model, ring, command)
     assert pages.missing_responses() == [(2, PageResponse(0x77, 0x55, True, 0x101, 0))]
     assert pages.response_seen(2, PageResponse(0x77, 0x55, True, 0x101, 0)) == []
     assert model.predicted_counter(PRQ_AUTO) == 0
+
+
+# each field alone at its widest value, against DW0[9:8] PORT, [10] PID_VALID, [15:12] CODE, [31:16] DID, [51:32] PID, [60:52] GROUP
+@pytest.mark.parametrize(
+    "fields, dw0",
+    [
+        ({"port": 3}, 0x0000_0000_0000_030A),
+        ({"pid_valid": True}, 0x0000_0000_0000_040A),
+        ({"code": 15}, 0x0000_0000_0000_F00A),
+        ({"did": 0xFFFF}, 0x0000_0000_FFFF_000A),
+        ({"pid": 0xFFFFF}, 0x000F_FFFF_0000_000A),
+        ({"group": 0x1FF}, 0x1FF0_0000_0000_000A),
+        ({"port": 3, "pid_valid": True, "code": 15, "did": 0xFFFF, "pid": 0xFFFFF, "group": 0x1FF}, 0x1FFF_FFFF_FFFF_F70A),
+    ],
+)
+def test_prgr_field_positions(fields, dw0):
+    command = Command(Opcode.PRGR, **fields)
+    assert command.encode() == [dw0, 0]
+    decoded = Command.decode([dw0, 0])
+    assert decoded.is_legal()
+    for name, value in fields.items():
+        assert getattr(decoded, name) == value
 
 
 def test_prgr_without_pid_valid_answers_pid_zero(setup):
@@ -681,3 +725,71 @@ def test_automatic_answer_without_pid_valid_carries_pid_zero(setup):
     pages.reset()
     pages.request(0, request(pid=0x1234, pid_valid=False))
     assert pages.response_seen(0, PageResponse(DID, 0, False, 5, ResponseCode.INVALID)) == []
+
+
+# Q-channel
+
+
+def test_quiesce_idle_page_channels_accept(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    assert model.quiesce_outcomes() == ({"accept"}, [])
+    assert model.quiesce_outcomes(page_request_valid=True) == ({"deny"}, ["page request presented during the drain"])
+
+
+def test_quiesce_denied_by_a_response_waiting(setup):
+    model, _, _ = setup
+    device(setup, pre=False)
+    page_ring(setup)
+    pages = model.page_requests
+    pages.stop_taking(2)
+    pages.request(2, request(group=1))
+    assert model.quiesce_outcomes() == ({"deny"}, ["page response waiting on port 2"])
+    pages.stop_taking(2, False)
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+
+
+def test_quiesce_denied_by_a_request_in_its_buffer(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    for group in range(2):
+        pages.request(1, request(group=group))
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+    pages.request(1, request(group=2))
+    assert model.quiesce_outcomes() == ({"deny"}, ["page request waiting in the buffer of port 1"])
+    record_of(model, 1, request(group=0))
+    assert model.quiesce_outcomes()[0] == {"deny"}
+    pages.record_acknowledged(True)
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+
+
+def test_quiesce_with_dropped_requests_is_not_certain(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    for group in range(3):
+        pages.request(0, request(group=group, last=False, did=0x99))
+    assert model.quiesce_outcomes() == ({"accept", "deny"}, [])
+    assert pages.settle() == []
+    assert model.quiesce_outcomes() == ({"accept"}, [])
+
+
+def test_quiesce_accept_with_a_request_unfinished(setup):
+    model, _, _ = setup
+    device(setup)
+    page_ring(setup)
+    pages = model.page_requests
+    pages.request(3, request(group=1))
+    assert model.quiesce_accepted() == [f"page request {request(group=1)} of port 3 neither recorded nor answered"]
+    model.quiesce_released()
+    record_of(model, 3, request(group=1))
+    assert model.quiesce_accepted() == ["record write of port 3 unacknowledged"]
+
+
+def test_quiesce_denied_by_a_full_buffer_seen(setup):
+    model, _, _ = setup
+    assert model.quiesce_outcomes(buffers_full=[2]) == ({"deny"}, ["page request waiting in the buffer of port 2"])
