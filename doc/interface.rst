@@ -2164,8 +2164,8 @@ Each port's page-request channel has a one-entry buffer, and
 at a time into the central pipeline, choosing among the full buffers
 round robin. A port's request is taken only while its response buffer
 (see `Page responses`_) can also hold the automatic answer of the
-request, and only once the port's previous request has been recorded or
-answered. The requests of one port are therefore recorded and answered
+request, and only once the port's previous request has been recorded
+(its record write acknowledged), answered or dropped. The requests of one port are therefore recorded and answered
 in the order the port sent them. Requests of different ports may be
 recorded in any order.
 
