@@ -388,7 +388,7 @@ covers it.
        denies the quiesce. While quiesced a page request asserts
        QACTIVE.
      - ``top_prq_races`` QuiesceDeniedByPageRequest,
-       QuiesceWithPageResponsesWaiting
+       QuiesceWithPageResponsesWaiting, QuiesceWithRequestInItsBuffer
    * - PR3
      - A record write gets an error response, or software disables the
        ring with records queued. The tail never moves, so a later SYNC
