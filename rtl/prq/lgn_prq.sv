@@ -25,12 +25,13 @@ module lgn_prq
   logic      [NUM_PORTS-1:0] out_valid;
   page_rsp_t [NUM_PORTS-1:0] out_rsp;
   logic      [NUM_PORTS-1:0] in_ready_q;
+  logic      [NUM_PORTS-1:0] in_ready;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_io
     assign in_valid[p] = ports[p].req_valid;
     assign in_req[p] = ports[p].req;
     assign out_ready[p] = ports[p].rsp_ready;
-    assign ports[p].req_ready = in_ready_q[p] && !hold_i;
+    assign ports[p].req_ready = in_ready[p];
     assign ports[p].rsp_valid = out_valid[p];
     assign ports[p].rsp = out_rsp[p];
   end
@@ -42,7 +43,10 @@ module lgn_prq
   logic      [NUM_PORTS-1:0] taken;
   logic      [NUM_PORTS-1:0] picked;
 
-  assign taken = in_valid & in_ready_q & {NUM_PORTS{!hold_i}};
+  // the ready flop is not cleared by a hold, so that it is still set when the hold ends with the
+  // unit clock off
+  assign in_ready = in_ready_q & {NUM_PORTS{!hold_i}};
+  assign taken = in_valid & in_ready;
   assign in_full_d = (in_full_q & ~picked) | taken;
 
   always_ff @(posedge clk_i) begin
@@ -51,7 +55,7 @@ module lgn_prq
       in_ready_q <= '0;
     end else begin
       in_full_q  <= in_full_d;
-      in_ready_q <= ~in_full_d & {NUM_PORTS{!hold_i}};
+      in_ready_q <= ~in_full_d;
     end
   end
 
@@ -300,7 +304,13 @@ module lgn_prq
   assign perf.prq_record = done_valid;
   assign perf.prq_auto = auto_valid;
 
+  // an empty buffer whose ready flop is still clear keeps the clock on for one edge, so that the
+  // first cycle after reset already has every ready set
+  logic ready_lag;
+
+  assign ready_lag = |(~in_ready_q & ~in_full_q);
+
   assign pending_o = (|in_full_q) || (|out_valid);
-  assign busy_o = present_q || flight_q || (|reserved_q) || ring_busy || pending_o;
+  assign busy_o = present_q || flight_q || (|reserved_q) || ring_busy || pending_o || ready_lag;
 
 endmodule

@@ -2,7 +2,7 @@ bind lgn_prq lgn_prq_chk u_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .hold_i       (hold_i),
-    .in_ready     (in_ready_q & {NUM_PORTS{!hold_i}}),
+    .in_ready     (in_ready),
     .out_valid    (out_valid),
     .out_ready    (out_ready),
     .out_rsp      (out_rsp),

@@ -306,9 +306,9 @@ module lgn_prq_tb;
         if (!records[i].doomed && !csr.busy) fail("PQ_STATUS.BUSY clear with records held");
       end
 
-      // outputs from flops in reset and hold
+      // no ready during a hold
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (hold_prev && dev_ready[p]) fail($sformatf("port %0d ready during a hold", p));
+        if (hold && dev_ready[p]) fail($sformatf("port %0d ready during a hold", p));
       end
 
       // requests accepted from the devices
