@@ -1,9 +1,11 @@
+import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from env import TopTest
 from images import KIB4, READ_WRITE
+from qchannel import QChannel
 
-from lgn_model.formats import ID_VALUE, Reg
+from lgn_model.formats import ID_VALUE, PageRequest, PageResponse, Reg, ResponseCode
 
 DID = 0x0033
 PAGE = 0x0100_0000
@@ -121,3 +123,103 @@ class AccessInFirstCycleAfterReset(ResetChecks):
         self.check(self.cycle > release, "no cycle after reset")
         self.check(not accepted.outstanding(), "the first read after reset got no response")
         self.check(not self.scoreboard.records, "a record was written with the directory OFF")
+
+
+@pyuvm.test()
+class PageRequestInFirstCycleAfterReset(ResetChecks):
+    """Every prq_ready is high in the first cycle after an idle reset and after a quiesce exit; a request presented then is taken at once."""
+
+    requests = (
+        PageRequest(did=0x0044, page=0x0_0123_4567, pid=0x1_2345, pid_valid=True, group=0x1A5, last=True),
+        PageRequest(did=0x0045, page=0x0_0007_0000, pid=0x0_0777, pid_valid=False, write=True, group=0x003, last=True),
+    )
+
+    def check_readies(self, text):
+        for port in range(4):
+            seen = getattr(self.dut, f"s{port}_prq_ready").value
+            self.check(seen.is_resolvable and int(seen) == 1, f"s{port}_prq_ready is {seen} {text}, expected 1")
+
+    def send(self, port, request):
+        return cocotb.start_soon(
+            self.env.page_ports[port].send(
+                request.did,
+                request.pid,
+                request.pid_valid,
+                request.read,
+                request.write,
+                request.exec,
+                request.priv,
+                request.page,
+                request.group,
+                request.last,
+            )
+        )
+
+    async def taken_at_once(self, port, request, text):
+        """Present request from the next edge on and check that the edge after it takes it."""
+        dut = self.dut
+        agent = self.env.page_ports[port]
+        sent = len(agent.sent)
+        # queued in mid-cycle, so the port presents it from the next edge on and not before
+        await FallingEdge(dut.clk_i)
+        handshake = self.send(port, request)
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        presented = self.cycle
+        self.check(int(getattr(dut, f"s{port}_prq_valid").value) == 1, f"page request not presented {text}")
+        self.check_readies(text)
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        self.check(len(agent.sent) == sent + 1, f"page request presented {text} was not taken at the next edge")
+        if len(agent.sent) == sent + 1:
+            self.check(agent.sent[-1]["cycle"] == presented + 1, f"page request presented {text} taken in cycle {agent.sent[-1]['cycle']}, expected {presented + 1}")
+        await handshake
+        return len(agent.responses)
+
+    async def answered(self, port, request, before, text):
+        """The directory mode is OFF, so a request with LAST=1 is answered with code 1 and its own fields."""
+        agent = self.env.page_ports[port]
+        self.check(await agent.wait_responses(before + 1, 2_000), f"no page response {text}")
+        if len(agent.responses) > before:
+            seen = agent.responses[before]
+            response = PageResponse(seen["did"], seen["pid"], bool(seen["pid_valid"]), seen["group"], seen["code"])
+            pid = request.pid if request.pid_valid else 0
+            expected = PageResponse(request.did, pid, request.pid_valid, request.group, int(ResponseCode.INVALID))
+            self.check(response == expected, f"page response {response} {text}, expected {expected}")
+
+    async def body(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        for cycle in range(5):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if cycle > 0:
+                self.check_reset_outputs()
+                for port in range(4):
+                    seen = getattr(dut, f"s{port}_prq_ready").value
+                    self.check(seen.is_resolvable and int(seen) == 0, f"s{port}_prq_ready is {seen} in reset")
+        await RisingEdge(dut.clk_i)
+        self.model.reset()
+        self.scoreboard.reset()
+        dut.rst_ni.value = 1
+        before = await self.taken_at_once(0, self.requests[0], "in the first cycle after reset")
+        await self.answered(0, self.requests[0], before, "after reset")
+
+        # quiesce with nothing pending, so the unit clock is off when the block runs again
+        await ClockCycles(dut.clk_i, 50)
+        qchannel = QChannel(self)
+        outcome = await qchannel.quiesce()
+        self.check(outcome == "accept", f"quiesce of an idle block ended in {outcome}")
+        await RisingEdge(dut.clk_i)
+        dut.qreqn_i.value = 1
+        for _ in range(200):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.qacceptn_o.value):
+                break
+        self.check(int(dut.qacceptn_o.value) == 1, "qacceptn_o did not rise after qreqn_i rose")
+        self.check_readies("in the first cycle qacceptn_o is high again")
+        self.model.quiesce_released()
+        qchannel.outcome = None
+        before = await self.taken_at_once(2, self.requests[1], "after the quiesce exit")
+        await self.answered(2, self.requests[1], before, "after the quiesce exit")
