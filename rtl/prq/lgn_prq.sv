@@ -226,7 +226,7 @@ module lgn_prq
     end
   end
 
-  // reservations: taken at the pick, given back by the answer, the drop or the record
+  // reservations per port
   logic [NUM_PORTS-1:0] release_port;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_reserve
@@ -246,14 +246,22 @@ module lgn_prq
     end
   end
 
-  // PRGR accept, counting a reservation taken in the same cycle
+  // PRGR accept, counting a reservation taken or acknowledged in the same cycle
+  localparam int unsigned BOOKED_W = RSP_COUNT_W + 1;
+
   logic [NUM_PORTS-1:0] prgr_push;
+  logic [NUM_PORTS-1:0] booked;
+  logic [BOOKED_W-1:0] prgr_booked;
   logic prgr_room;
   logic [PORT_W-1:0] prgr_port;
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_booked
+    assign booked[p] = (reserved_q[p] && !(done_valid && done_port == PORT_W'(p))) || picked[p];
+  end
+
   assign prgr_port = prgr_in.data.port;
-  assign prgr_room = (32'(rsp_count[prgr_port]) + 32'(reserved_q[prgr_port]) +
-      32'(picked[prgr_port])) < PRQ_RSP_DEPTH;
+  assign prgr_booked = BOOKED_W'(rsp_count[prgr_port]) + BOOKED_W'(booked[prgr_port]);
+  assign prgr_room = prgr_booked < BOOKED_W'(PRQ_RSP_DEPTH);
   assign prgr_in.accept = prgr_in.valid && prgr_room;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rsp
