@@ -266,7 +266,7 @@ module lgn_prq_formal
   assign w_answered = u_dut.auto_valid && u_dut.auto_port == wport;
   assign w_end = u_dut.release_port[wport];
   assign w_picked = u_dut.picked[wport];
-  assign w_record_load = u_dut.u_ring.record_load && u_dut.u_ring.rec_head.port == wport;
+  assign w_record_load = u_dut.u_ring.record_load && u_dut.u_ring.record_head.port == wport;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -331,7 +331,7 @@ module lgn_prq_formal
   // a record written for the watched port while the watched request is held is that request
   a_watch_record :
   assert property (@(posedge clk_i) !watching || watch_q != WATCH_HELD || !w_record_load || tag_of(
-      u_dut.u_ring.rec_head.req
+      u_dut.u_ring.record_head.req
   ) == wtag);
 
   // exactly one end: recorded, answered or (last=0 only) dropped
@@ -378,7 +378,7 @@ module lgn_prq_formal
 
   logic [REC_PTR_W-1:0] rec_read;
   logic [REC_PTR_W-1:0] rec_write;
-  logic [REC_COUNT_W-1:0] rec_count;
+  logic [RECORD_COUNT_W-1:0] rec_count;
   logic [PRQ_REC_DEPTH-1:0] rec_valid;
   prq_entry_t rec_entry[PRQ_REC_DEPTH];
 

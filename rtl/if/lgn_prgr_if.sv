@@ -2,7 +2,7 @@ interface lgn_prgr_if ();
 
   import lgn_pkg::*;
 
-  // one PRGR per valid cycle; accept answers in the same cycle, low when the port's buffer is full
+  // accept answers the PRGR in the same cycle
   logic  valid;
   prgr_t data;
   logic  accept;

@@ -4,7 +4,7 @@ package lgn_prq_pkg;
 
   localparam int unsigned RSP_COUNT_W = $clog2(PRQ_RSP_DEPTH + 1);
   localparam int unsigned RSP_PTR_W = (PRQ_RSP_DEPTH > 1) ? $clog2(PRQ_RSP_DEPTH) : 1;
-  localparam int unsigned REC_COUNT_W = $clog2(PRQ_REC_DEPTH + 1);
+  localparam int unsigned RECORD_COUNT_W = $clog2(PRQ_REC_DEPTH + 1);
 
   // a page request with the port it came from, as held in the record buffer
   typedef struct packed {

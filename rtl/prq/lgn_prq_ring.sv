@@ -26,6 +26,11 @@ module lgn_prq_ring
     output logic busy_o
 );
 
+  localparam int unsigned RECORD_SIZE_LOG2 = 5;
+  localparam int unsigned PAGE_RECORDS_LOG2 = PAGE_W - RECORD_SIZE_LOG2;
+  localparam logic [MEM_STRB_W-1:0] MSI_STROBE_LOW = 8'h0F;
+  localparam logic [MEM_STRB_W-1:0] MSI_STROBE_HIGH = 8'hF0;
+
   typedef enum logic [2:0] {
     W_IDLE,
     W_RECORD,
@@ -43,8 +48,8 @@ module lgn_prq_ring
   logic [QUEUE_IDX_W-1:0] tail_d;
   logic [QUEUE_IDX_W-1:0] mask;
   logic [QUEUE_IDX_W-1:0] free_q;
-  logic [REC_COUNT_W-1:0] doomed_q;
-  logic [REC_COUNT_W-1:0] doomed_d;
+  logic [RECORD_COUNT_W-1:0] doomed_q;
+  logic [RECORD_COUNT_W-1:0] doomed_d;
 
   assign mask = ~({QUEUE_IDX_W{1'b1}} << csr.size_log2);
   assign enable_rise = csr.enable && !enable_q;
@@ -62,8 +67,8 @@ module lgn_prq_ring
   assign msi_err = msi_rsp && mem_wr.rsp_err;
   assign error_now = record_err || msi_err;
 
-  // The local stop flag covers the cycles until the register block shows WERR, so that no
-  // record is issued or committed between an error response and the register update.
+  // the local stop flag covers the cycles until the register block shows WERR, so that no record
+  // is issued or committed between an error response and the register update
   logic open;
 
   assign open = csr.enable && enable_q && !csr.werr && !werr_q;
@@ -73,11 +78,11 @@ module lgn_prq_ring
   logic pop;
   logic done;
   logic convert;
-  logic rec_empty;
-  logic unused_rec_full;
-  prq_entry_t rec_head;
-  logic [REC_COUNT_W-1:0] rec_count;
-  logic [REC_COUNT_W-1:0] rec_count_d;
+  logic record_empty;
+  logic unused_record_full;
+  prq_entry_t record_head;
+  logic [RECORD_COUNT_W-1:0] record_count;
+  logic [RECORD_COUNT_W-1:0] record_count_d;
   logic head_in_flight;
 
   assign accept_o = offer_i && open && (free_q != '0);
@@ -85,7 +90,7 @@ module lgn_prq_ring
   assign head_in_flight = (state_q == W_RECORD) || (state_q == W_RECORD_WAIT);
 
   assign done = record_rsp && !mem_wr.rsp_err && open && (doomed_q == '0);
-  assign convert = convert_allow_i && (doomed_q != '0) && !head_in_flight && !rec_empty;
+  assign convert = convert_allow_i && (doomed_q != '0) && !head_in_flight && !record_empty;
   assign pop = done || convert;
 
   lgn_fifo #(
@@ -97,26 +102,26 @@ module lgn_prq_ring
       .flush_i    (1'b0),
       .push_i     (push),
       .push_data_i(entry_i),
-      .full_o     (unused_rec_full),
+      .full_o     (unused_record_full),
       .pop_i      (pop),
-      .pop_data_o (rec_head),
-      .empty_o    (rec_empty),
-      .count_o    (rec_count)
+      .pop_data_o (record_head),
+      .empty_o    (record_empty),
+      .count_o    (record_count)
   );
 
-  assign rec_count_d = rec_count + REC_COUNT_W'(push) - REC_COUNT_W'(pop);
+  assign record_count_d = record_count + RECORD_COUNT_W'(push) - RECORD_COUNT_W'(pop);
 
   // every record still held is taken back while the ring is closed
-  assign doomed_d = (!open || error_now) ? rec_count_d : doomed_q - REC_COUNT_W'(convert);
+  assign doomed_d = (!open || error_now) ? record_count_d : doomed_q - RECORD_COUNT_W'(convert);
 
-  // free slots of the next cycle: ring space less the records held
+  // free slots of the next cycle
   logic [QUEUE_IDX_W-1:0] ring_free;
   logic [QUEUE_IDX_W-1:0] free_d;
 
   assign tail_d = enable_rise ? '0 : (done ? ((tail_q + 1'b1) & mask) : tail_q);
   assign ring_free = mask - ((tail_d - csr.head) & mask);
-  assign free_d = (ring_free > QUEUE_IDX_W'(rec_count_d)) ?
-      ring_free - QUEUE_IDX_W'(rec_count_d) : '0;
+  assign free_d = (ring_free > QUEUE_IDX_W'(record_count_d)) ?
+      ring_free - QUEUE_IDX_W'(record_count_d) : '0;
 
   // writer
   logic req_valid_q;
@@ -129,7 +134,7 @@ module lgn_prq_ring
   logic msi_pending_q;
 
   assign msi_load = (state_q == W_IDLE) && msi_pending_q;
-  assign record_load = (state_q == W_IDLE) && !msi_pending_q && !rec_empty && open &&
+  assign record_load = (state_q == W_IDLE) && !msi_pending_q && !record_empty && open &&
       (doomed_q == '0);
 
   always_ff @(posedge clk_i) begin
@@ -152,9 +157,10 @@ module lgn_prq_ring
 
   always_ff @(posedge clk_i) begin
     if (record_load) begin
-      req_addr_q  <= {csr.base_ppn + PPN_W'(tail_q[QUEUE_IDX_W-1:7]), tail_q[6:0], 5'b00000};
+      req_addr_q  <= {csr.base_ppn + PPN_W'(tail_q[QUEUE_IDX_W-1:PAGE_RECORDS_LOG2]),
+                      tail_q[PAGE_RECORDS_LOG2-1:0], RECORD_SIZE_LOG2'(0)};
       req_beats_q <= MEM_WR_BEAT_W'(PRQ_RECORD_BEATS - 1);
-      req_data_q  <= record_of(rec_head);
+      req_data_q  <= record_of(record_head);
       req_strb_q  <= '1;
     end else if (msi_load) begin
       req_addr_q <= csr.msi_addr;
@@ -162,7 +168,7 @@ module lgn_prq_ring
       req_data_q <= '0;
       req_data_q[0] <= {csr.msi_data, csr.msi_data};
       req_strb_q <= '0;
-      req_strb_q[0] <= csr.msi_addr[2] ? 8'hF0 : 8'h0F;
+      req_strb_q[0] <= csr.msi_addr[2] ? MSI_STROBE_HIGH : MSI_STROBE_LOW;
     end
   end
 
@@ -216,19 +222,19 @@ module lgn_prq_ring
 
   assign open_o = open;
   assign done_valid_o = done;
-  assign done_port_o = rec_head.port;
+  assign done_port_o = record_head.port;
   assign convert_valid_o = convert;
-  assign convert_o = rec_head;
+  assign convert_o = record_head;
 
   assign csr.tail = tail_q;
-  assign csr.busy = !rec_empty;
+  assign csr.busy = !record_empty;
   assign csr.record_written = done;
   assign csr.overflow = offer_i && open && (free_q == '0);
   assign csr.write_error = record_err;
   assign csr.msi_error = msi_err;
 
   // head and enable copies wake the unit so that the free count follows software
-  assign busy_o = !rec_empty || (state_q != W_IDLE) || req_valid_q || msi_pending_q || werr_q ||
+  assign busy_o = !record_empty || (state_q != W_IDLE) || req_valid_q || msi_pending_q || werr_q ||
       (csr.enable != enable_q) || (csr.head != head_q);
 
 endmodule
