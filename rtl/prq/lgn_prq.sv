@@ -20,7 +20,7 @@ module lgn_prq
 
   // port channels, flattened
   logic      [NUM_PORTS-1:0] in_valid;
-  page_req_t                 in_req     [NUM_PORTS];
+  page_req_t [NUM_PORTS-1:0] in_req;
   logic      [NUM_PORTS-1:0] out_ready;
   logic      [NUM_PORTS-1:0] out_valid;
   page_rsp_t [NUM_PORTS-1:0] out_rsp;
