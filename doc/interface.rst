@@ -126,7 +126,7 @@ Clock, reset and interrupt
      - out
      - 1
      - Q-channel activity indication (see `Q-channel`_). This output is
-       one of two exceptions to the rule that outputs come straight
+       one of the exceptions to the rule that outputs come straight
        from a flop (see `Q-channel`_).
 
 Upstream ports
@@ -2542,13 +2542,17 @@ flag. The busy flag
 is set when any unit clock enable is on, or when the command queue is
 enabled without error and CQ_HEAD differs from CQ_TAIL. ``qactive_o``
 is combinational from these inputs so that it can wake a block whose
-clock is stopped. It is one of two exceptions to the rule that every
-output comes from a flop. The other is the physical page (bits 47:12)
+clock is stopped. It is one of the exceptions to the rule that every
+output comes from a flop. Another is the physical page (bits 47:12)
 of ARADDR and AWADDR on a downstream port in the first cycle of an
 address that a micro-TLB hit issued. That page is read from the
 micro-TLB by an entry index registered at the upstream handshake, and
 is held in a flop from the next cycle on. Both are timed against the
-output delay of the constraints.
+output delay of the constraints. The upstream AWREADY and ARREADY also
+take ``rst_ni`` directly, so that they are 0 while ``rst_ni`` is low and
+1 in the first cycle after reset. They and every ``prq_ready`` are
+held at 0 during a drain and while stopped by a decode of the
+Q-channel state register.
 
 Reset
 -----
@@ -2728,6 +2732,10 @@ accept every order.
        write's error response in one cycle is treated as if it came
        just before the error, so a record queued then is turned into an
        automatic answer at once.
+   * - Page request or fault and a head write on a full ring
+     - The free-slot count follows PQ_HEAD and FQ_HEAD one cycle late. A
+       request or fault decided in the first cycle in which the head
+       register reads its new value may still find the ring full.
    * - PRGR and a full response buffer
      - The PRGR completes without a response and sets PRGR_FULL. A
        buffer entry freed by a response handshake in the cycle the PRGR

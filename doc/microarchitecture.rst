@@ -658,9 +658,9 @@ the devices. It owns one request buffer and one response buffer per port,
 a record buffer and the ring's tail.
 
 Each port's request channel has a one-entry buffer. Its ready is a
-flop that is set while the buffer is empty, gated by ``hold_i``, which
-is itself a flop of the power controller, so the channel stops in the
-first cycle of a drain, as the address channels do. A round-robin pick chooses among the full buffers whose port
+flop that is set while the buffer is empty, gated by ``hold_i``, a
+decode of the power controller's state register, so the channel stops
+in the first cycle of a drain, as the address channels do. A round-robin pick chooses among the full buffers whose port
 holds no reservation and has at most one response buffered. Nothing is
 picked while a page request is in the central path or during a hold. The
 pick loads the register that drives ``req_out``, keeps the whole request
