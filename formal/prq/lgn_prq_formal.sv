@@ -212,6 +212,31 @@ module lgn_prq_formal
         32'(rsp_count[p]) + 32'(pushes) - 32'(rsp_valid[p] && dev_take_i[p]) <= PRQ_RSP_DEPTH);
   end
 
+  // every empty buffer is ready from the first cycle after reset on, unless held
+  logic running;
+
+  always_ff @(posedge clk_i) begin
+    running <= rst_ni;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_ready
+    a_ready_idle :
+    assert property (@(posedge clk_i) !initialized || !rst_ni || !running || hold_i ||
+        u_dut.in_full_q[p] || dev_ready[p]);
+  end
+
+  // a PRGR is refused only when the entries and the reservations left fill its buffer
+  logic [PORT_W-1:0] prgr_port;
+  logic prgr_acknowledged;
+
+  assign prgr_port = prgr_i.port;
+  assign prgr_acknowledged = u_dut.done_valid && u_dut.done_port == prgr_port;
+
+  a_prgr_refused :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || !prgr_valid_i || prgr.accept ||
+      32'(rsp_count[prgr_port]) + 32'(u_dut.reserved_q[prgr_port] && !prgr_acknowledged) +
+      32'(u_dut.picked[prgr_port]) >= PRQ_RSP_DEPTH);
+
   // watched request: one accepted request chosen freely, followed to its end
   typedef enum logic [2:0] {
     WATCH_NONE,
