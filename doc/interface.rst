@@ -2555,7 +2555,11 @@ micro-TLB by an entry index registered at the upstream handshake, and
 is held in a flop from the next cycle on. Both are timed against the
 output delay of the constraints. The upstream AWREADY and ARREADY also
 take ``rst_ni`` directly, so that they are 0 while ``rst_ni`` is low and
-1 in the first cycle after reset. They and every ``prq_ready`` are
+1 in the first cycle after reset. When ``rst_ni`` rises before the edge
+that ends reset they are already 1 in the last cycle of reset, and an
+address taken at that edge is handled as one taken in the first cycle
+after reset. ``prq_ready`` comes from a flop and is 0 in every cycle of
+reset. They and every ``prq_ready`` are
 held at 0 during a drain and while stopped by a decode of the
 Q-channel state register.
 
