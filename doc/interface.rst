@@ -2591,6 +2591,10 @@ ends at the first rising edge at which ``rst_ni`` is high again.
      - OR of the upstream ARVALID, AWVALID and ``prq_valid`` inputs and
        ``apb_psel``
 
+Upstream AWREADY and ARREADY follow ``rst_ni`` itself, so they are
+already 1 in the last cycle of reset when ``rst_ni`` rises before the
+edge that ends it (see `Q-channel`_).
+
 Reset returns every register to its reset value and clears every
 valid bit (micro-TLBs, same-page filters, main TLB and superpage array
 with their pinned bits, walk cache, context cache), the miss buffers,
