@@ -18,6 +18,7 @@ SLAVE_INPUTS = (
 ).split()
 MASTER_INPUTS = "awready wready bid bresp bvalid arready rid rdata rresp rlast rvalid".split()
 APB_INPUTS = "paddr psel penable pwrite pwdata pstrb pprot".split()
+PAGE_REQUEST_INPUTS = "prq_valid prq_did prq_pid prq_pid_valid prq_read prq_write prq_exec prq_priv prq_addr prq_group prq_last prs_ready".split()
 
 SLAVE_CONTROLS = "awready wready bvalid arready rvalid".split()
 MASTER_CONTROLS = "awvalid wvalid bready arvalid rready".split()
@@ -27,6 +28,7 @@ OTHER_CONTROLS = ("apb_pready", "irq_o", "qacceptn_o", "qdeny_o", "qactive_o")
 def control_outputs(dut):
     names = [f"{port}_axi_{name}" for port in SLAVE_PORTS for name in SLAVE_CONTROLS]
     names += [f"{port}_axi_{name}" for port in MASTER_PORTS for name in MASTER_CONTROLS]
+    names += [f"{port}_{name}" for port in SLAVE_PORTS for name in ("prq_ready", "prs_valid")]
     names += list(OTHER_CONTROLS)
     return [(name, getattr(dut, name)) for name in names]
 
@@ -35,6 +37,8 @@ def idle_inputs(dut):
     for port in SLAVE_PORTS:
         for name in SLAVE_INPUTS:
             getattr(dut, f"{port}_axi_{name}").value = 0
+        for name in PAGE_REQUEST_INPUTS:
+            getattr(dut, f"{port}_{name}").value = 0
     for port in MASTER_PORTS:
         for name in MASTER_INPUTS:
             getattr(dut, f"{port}_axi_{name}").value = 0
