@@ -2553,15 +2553,10 @@ of ARADDR and AWADDR on a downstream port in the first cycle of an
 address that a micro-TLB hit issued. That page is read from the
 micro-TLB by an entry index registered at the upstream handshake, and
 is held in a flop from the next cycle on. Both are timed against the
-output delay of the constraints. The upstream AWREADY and ARREADY also
-take ``rst_ni`` directly, so that they are 0 while ``rst_ni`` is low and
-1 in the first cycle after reset. When ``rst_ni`` rises before the edge
-that ends reset they are already 1 in the last cycle of reset, and an
-address taken at that edge is handled as one taken in the first cycle
-after reset. ``prq_ready`` comes from a flop and is 0 in every cycle of
-reset. They and every ``prq_ready`` are
-held at 0 during a drain and while stopped by a decode of the
-Q-channel state register.
+output delay of the constraints. The upstream AWREADY and ARREADY and
+every ``prq_ready`` also pass a decode of the Q-channel state register,
+which holds them at 0 during a drain and while stopped. Their other
+input is a flop, which is 0 in every cycle of reset.
 
 Reset
 -----
@@ -2590,10 +2585,6 @@ ends at the first rising edge at which ``rst_ni`` is high again.
    * - ``qactive_o``
      - OR of the upstream ARVALID, AWVALID and ``prq_valid`` inputs and
        ``apb_psel``
-
-Upstream AWREADY and ARREADY follow ``rst_ni`` itself, so they are
-already 1 in the last cycle of reset when ``rst_ni`` rises before the
-edge that ends it (see `Q-channel`_).
 
 Reset returns every register to its reset value and clears every
 valid bit (micro-TLBs, same-page filters, main TLB and superpage array
@@ -2752,7 +2743,10 @@ accept every order.
    * - PRGR and a full response buffer
      - The PRGR completes without a response and sets PRGR_FULL. A
        buffer entry freed by a response handshake in the cycle the PRGR
-       executes may or may not be used by it.
+       executes may or may not be used by it, and so may an entry whose
+       reservation ends in that cycle because its request is dropped. A
+       reservation that ends with the OKAY of its record's write in that
+       cycle counts as free.
    * - PRGR and a waiting SYNC
      - See `PRGR`_.
    * - Quiesce and page requests

@@ -72,9 +72,21 @@ module lgn_tbu
     new_ax[1].addr = up.aw_addr;
   end
 
+  // The readies take a flop that is clear in reset, so nothing is accepted in reset and the first
+  // cycle after it can. The unit reports itself busy until the flop is set, so that its clock runs
+  // at the edge that ends reset.
+  logic run_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
   assign new_valid = {up.aw_valid, up.ar_valid};
-  // readies take rst_ni directly, so nothing is accepted in reset and the first cycle after it can
-  assign new_ready = accept_room & {2{rst_ni && !ctl.hold}};
+  assign new_ready = accept_room & {2{run_q && !ctl.hold}};
   assign new_fire = new_valid & new_ready;
   assign up.ar_ready = new_ready[0];
   assign up.aw_ready = new_ready[1];
@@ -478,6 +490,6 @@ module lgn_tbu
   assign ctl.stalled = mb_stalled;
   assign ctl.prev_epoch_empty = prev_epoch_empty;
   assign ctl.idle = !(order_busy || mb_busy || dn_busy || err_busy || (|prefetch_valid_q) ||
-                      utlb_busy);
+                      utlb_busy || !run_q);
 
 endmodule
