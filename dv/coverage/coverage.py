@@ -20,8 +20,7 @@ import run_tests  # noqa: E402  manifest, file lists and cocotb set-up are share
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 TIMESCALE = "1ns/1ps"
-# the context-cache testbench takes about 900 s to build while the other builds load every core
-# the independent main-TLB testbench ran past 1,800 s of verilation on a loaded machine
+# the largest builds take a few minutes, and the limit stays far above that for a loaded machine
 BUILD_TIMEOUT = 3600
 SIM_KINDS = ("svtb", "cocotb")
 
@@ -87,8 +86,13 @@ def verilate_checked(build, runner, jobs):
         "--coverage-line", "--coverage-user",
     ]
     if build.kind == "svtb":
-        command += ["--binary"]
+        # testbench models are built unoptimized, because Verilator inlines every task call of a
+        # testbench into a few initial-block coroutines, and the compiler needs over 20 minutes for
+        # the largest at -Os against about a minute at -O0 (the suites run about four times slower)
+        command += ["--binary", "-MAKEFLAGS", "OPT_FAST=-O0"]
     else:
+        # the top-level model keeps -Os, because its suites ran three times slower at -O0 to save
+        # half a minute of compiling
         config = runner.cocotb_config()
         command += [
             "--cc", "--exe", "--vpi", "--public-flat-rw", "--prefix", "Vtop",
