@@ -10,9 +10,8 @@ gated clock.
 
 This is release 1.0 with the page-request interface added, the first
 feature of the later work, and it is reported as version 1.1 in the
-VERSION register (major 1, minor 1). The timing rework of release 1.0
-closed full-design timing at 2.6 ns. With the page-request interface, one
-of four `make synth` runs misses it (see Known issues).
+VERSION register (major 1, minor 1). The design with the page-request
+interface meets 2.6 ns in four full-design `make synth` runs.
 
 ```
  s0..s3 AXI4 (128b, AxUSER = PID:DID) ──► TBU x4 ──────────────────► m0..m3 AXI4 (48b PA)
@@ -128,8 +127,8 @@ limits of the customer's requirements.
 | RTL line and branch coverage | 99.7% of lines (3,881 of 3,894), 99.3% of branches (1,114 of 1,122), all 32 cover points hit, the page-request unit at 100% of its lines and branches | 90% each, every cover point | `make coverage` |
 | Formal proofs | 55 tasks of 15 harnesses pass, 51 unbounded proofs and 4 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 605,098 to 606,477 cells, an area of 97,948 to 98,077 um2 and worst setup slacks of 43.3, 13.3, 1.3 and -12.5 ps. The seed 3 run fails at two endpoints (see Known issues) | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 236.1 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,007, 34,674 and 32,786 cells). The page-request unit (6,016 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, and the fault queue and the walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 608,419 to 610,191 cells, an area of 98,385 to 98,448 um2 and worst setup slacks of 81.9, 154.1, 146.4 and 137.2 ps, with no failing endpoint | no negative slack | `make synth` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 236.1 ps at WC and hold 14.5 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,051, 34,674 and 32,786 cells). The page-request unit (6,137 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, the TBU and the page-request unit on the final RTL, and the fault queue and the walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (netlist of release 1.0's timing rework, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass on the timing rework's netlist, in about 44 minutes on a loaded machine. `make gatesim` was not run on the page-request RTL | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
@@ -149,7 +148,6 @@ Missed target
 
 | Item | Reason |
 | --- | --- |
-| Full-design synthesis with the page-request interface misses 2.6 ns by 12.5 ps in one of four runs (`make synth` with `SYNTH_SEED=3`), at two endpoints from `rst_ni` into a TBU transaction table's dependency flags. The runs with the default seed and seeds 1 and 2 meet it with 43.3, 13.3 and 1.3 ps | the failing path's logic is the release's. The interface's own paths and the TBU miss buffer's allocation were shortened in three rounds of runs (`syn/README.rst`), and no further round was made. The margins of 1.3 to 43.3 ps are below the 122 to 150 ps of the timing rework, and the reset's late arrival into the table's flags would need the same treatment as the walker's slot payload |
 | A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`make test`, `top_latency` HitAfterTableChoice). With an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage. The specification states the case. A hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
 
 Failing test, known weakness against the specification
@@ -185,7 +183,6 @@ Checks that the release runs outside CI
 | `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For the page-request interface `make synth` ran at the seeds given above, `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`). `make gatesim` was not run on this RTL, and its last result is that of the timing rework's netlist |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage. `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states. The pipeline model itself took 394 s in the run of `make model` for the page-request interface, on a machine loaded by other runs, against 264 s before | the victim stage doubled the model, whose own run was cut by limiting PINs and invalidate-all in each run, and the alternatives need the same cut. The sync-protocol model with page requests ran in 139 s (3,232,977 states) in `make model`, and its four new variants ran to their results |
-| The coverage builds of the context-cache and independent main-TLB testbenches take 25 to 54 minutes of verilation each | the limit of a build is 3,600 seconds. The independent main-TLB testbench took 3,211 s in the last run of `make coverage`, which is close to it |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
@@ -217,10 +214,13 @@ Limits of the proofs, the reference model and the tests
 | The TBU hint proof follows the watched transaction only up to the start of its local error response | beyond it the proof rests on the per-burst property and the skid buffer's FIFO proof. The beat-by-beat check of each transaction runs in simulation |
 | The reference model cannot predict which port gets the last free slots of the page-request ring, and decides a PRGR when CQ_TAIL is written | the full-ring tests fill the ring from one port, and the tests send no page request on a port while a PRGR for it is pending |
 | The one-cycle races of a page request's outcome against a change of PQ_CTRL.EN or a record write's error are not forced at the top level, and no top-level test has several record writes issued when an error arrives | `prq_unit` checks the outcome of such a race whenever its random traffic produces one, but does not count them, so how often they occur is not known. The specification states the outcome of each race |
-| Some checks of `top_prq_races` rest on allowances of the test: no record write more than 16 cycles after a write error, at most one more write to memory after a disable, and a page request presented during a drain that is not taken at its first chance | the test cannot see inside the memory interface or hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
+| Some checks of `top_prq_races` count a record write as issued before a write error or a disable when its AWVALID rose by then, and accept a page request presented during a drain that is not taken at its first chance | a write whose AWVALID has risen cannot be withdrawn, and the test cannot hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
+| An early PRGR's fields are compared with its command only by the command-queue unit testbench and the top-level tests | the proof's check of the offered payload repeats the register it is read from, and no bound assertion reads the command buffer |
+| The reference model predicts PQ_STATUS.BUSY from the record writes seen on the walker port | a record queued inside the block before its write is issued is not visible at the ports, so tests wait for BUSY instead of predicting each cycle of it |
+| `lgn_tbu_order.sv` holds about 630 lines of logic, past the split size of about 600 | it held about 610 before the page-request hint was added; its table, dependency and error-choice logic share the same per-entry state and were not split in this landing |
 | The quiesce flush waits for the main TLB's, the context cache's and the walker's stale flags, not for the page-request unit's | no page request can be stale after the drain, because the drain waits for the page request in the central path and for every record write. This is reasoned and not tested |
 | The check of refused PRGRs in `prq_unit` uses an upper bound | the testbench does not predict the cycle in which a dropped last=0 request frees its reservation |
-| The sync-protocol model's page requests use one port and leave out quiesce, the context miss buffer's depth, context faults, process IDs, MSI and interrupts | the model is cut to the smallest size at which a page request, a PRGR and a SYNC collide. The top-level tests reach each left-out case, though not every one together with a PRGR and a SYNC. Quiesce is reached in `top_prq_races` QuiesceDeniedByPageRequest and QuiesceWithPageResponsesWaiting, and the context miss buffer's depth in ParkedContextMissesAfterQuiesce. Context faults are reached in `top_prq` AutomaticAnswers, process IDs in GroupsOnFourPorts and MixedTrafficWithBackpressure, MSI in PageQueueMsi, and interrupts in FullRing, RecordWriteError and PrgrToFullBuffer |
+| The sync-protocol model's page requests use one port and leave out quiesce, the context miss buffer's depth, context faults, process IDs, MSI and interrupts | the model is cut to the smallest size at which a page request, a PRGR and a SYNC collide. The top-level tests reach each left-out case, though not every one together with a PRGR and a SYNC. Quiesce is reached in `top_prq_races` QuiesceDeniedByPageRequest, QuiesceWithPageResponsesWaiting and QuiesceWithRequestInItsBuffer, and the context miss buffer's depth in ParkedContextMissesAfterQuiesce. Context faults are reached in `top_prq` AutomaticAnswers, process IDs in GroupsOnFourPorts and MixedTrafficWithBackpressure, MSI in PageQueueMsi, and interrupts in FullRing, RecordWriteError and PrgrToFullBuffer |
 
 Features not yet built
 
