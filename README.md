@@ -129,7 +129,7 @@ limits of the customer's requirements.
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 608,419 to 610,191 cells, an area of 98,385 to 98,448 um2 and worst setup slacks of 81.9, 154.1, 146.4 and 137.2 ps, with no failing endpoint | no negative slack | `make synth` |
 | Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 236.1 ps at WC and hold 14.5 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,051, 34,674 and 32,786 cells). The page-request unit (6,137 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, the TBU and the page-request unit on the final RTL, and the fault queue and the walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
-| Gate-level check of the synthesized netlist (netlist of release 1.0's timing rework, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass on the timing rework's netlist, in about 44 minutes on a loaded machine. `make gatesim` was not run on the page-request RTL | one top-level test, every control output known after reset | `make gatesim` |
+| Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 22 minutes | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
@@ -180,7 +180,7 @@ Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For the page-request interface `make synth` ran at the seeds given above, `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`). `make gatesim` was not run on this RTL, and its last result is that of the timing rework's netlist |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For the page-request interface `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, both on the final RTL. `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`) |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage. `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states. The pipeline model itself took 394 s in the run of `make model` for the page-request interface, on a machine loaded by other runs, against 264 s before | the victim stage doubled the model, whose own run was cut by limiting PINs and invalidate-all in each run, and the alternatives need the same cut. The sync-protocol model with page requests ran in 139 s (3,232,977 states) in `make model`, and its four new variants ran to their results |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
