@@ -77,13 +77,10 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
-a clean clone of the page-request interface's RTL, on eight cores, every
-check up to the mutation run passed in about 79 minutes, of which coverage
-took 59. The mutation run then failed on rows whose lines had moved or
-gone. Six rows were corrected (the lines of m03, m27 and m35 had gone,
-those of m04, m06 and m11 had moved), as `dv/mutants/README.rst`
-describes, and `make mutants` then passed on its own. The 360 tests are
-359 that pass and one known issue (see Known issues).
+a clean clone of the final commit of the page-request interface, on eight
+cores, it passed in 31 minutes, of which `make formal` took 7.5 and
+`make coverage` 13.5. The 376 tests are 375 that pass and one known issue
+(see Known issues).
 
 | Target | What it does |
 | --- | --- |
@@ -124,7 +121,7 @@ limits of the customer's requirements.
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
 | Idle cycles with every unit clock enable off, 90%-idle trace | 99.6% | at least 90% | `make test` (`top_perf`) |
 | Main-TLB SRAM reads per translation, streaming | 1/16.4 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
-| RTL line and branch coverage | 99.7% of lines (3,881 of 3,894), 99.3% of branches (1,114 of 1,122), all 32 cover points hit, the page-request unit at 100% of its lines and branches | 90% each, every cover point | `make coverage` |
+| RTL line and branch coverage | 99.7% of lines (3,887 of 3,900), 99.3% of branches (1,116 of 1,124), all 32 cover points hit, the page-request unit at 100% of its lines and branches | 90% each, every cover point | `make coverage` |
 | Formal proofs | 55 tasks of 15 harnesses pass, 51 unbounded proofs and 4 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 608,419 to 610,191 cells, an area of 98,385 to 98,448 um2 and worst setup slacks of 81.9, 154.1, 146.4 and 137.2 ps, with no failing endpoint | no negative slack | `make synth` |
