@@ -88,7 +88,7 @@ def verilate_checked(build, runner, jobs):
     if build.kind == "svtb":
         # testbench models are built unoptimized, because Verilator inlines every task call of a
         # testbench into a few initial-block coroutines, and the compiler needs over 20 minutes for
-        # the largest at -Os against about a minute at -O0 (the suites run about four times slower)
+        # the largest at -Os against about a minute at -O0 (their suites run up to ten times slower)
         command += ["--binary", "-MAKEFLAGS", "OPT_FAST=-O0"]
     else:
         # the top-level model keeps -Os, because its suites ran three times slower at -O0 to save
