@@ -78,8 +78,8 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
 a clean clone of the final commit of the page-request interface, on eight
-cores, it passed in 31 minutes, of which `make formal` took 7.5 and
-`make coverage` 13.5. The 376 tests are 375 that pass and one known issue
+cores, it passed in 25 minutes, of which `make formal` took 5 and
+`make coverage` 13. The 376 tests are 375 that pass and one known issue
 (see Known issues).
 
 | Target | What it does |
