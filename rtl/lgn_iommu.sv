@@ -526,6 +526,7 @@ module lgn_iommu #(
   lgn_flow_if #(.T(pred_update_t)) pred_update ();
   lgn_flow_if #(.T(inval_t)) inval ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill ();
 
   lgn_mem_rd_if ptw_rd ();
   lgn_mem_rd_if ctx_rd ();
@@ -1145,6 +1146,7 @@ module lgn_iommu #(
       .rsp_out   (tlb_rsp),
       .walk_out  (walk_req),
       .fill_in   (tlb_fill),
+      .pin_fill  (pin_fill),
       .credit_out(credit),
       .pred_out  (pred_update),
       .inval_out (inval),
@@ -1197,6 +1199,7 @@ module lgn_iommu #(
       .op_out      (cmd_op),
       .marker_out  (marker),
       .pin_rsp_in  (pin_rsp),
+      .pin_fill_in (pin_fill),
       .prgr_out    (prgr),
       .sync        (sync_bus),
       .hold_i      (cmdq_hold),
@@ -1284,7 +1287,8 @@ module lgn_iommu #(
   assign unit_wake[GU_TLB] = pipe_op.valid | tlb_fill.valid;
   assign unit_wake[GU_WC] = inval.valid | wc_bus.lookup_valid | wc_bus.fill_valid;
   assign unit_wake[GU_PTW] = walk_req.valid | inval.valid | ptw_rd.rsp_valid | ptw_wr.rsp_valid;
-  assign unit_wake[GU_CMDQ] = cmdq_pending | cq_csr.err_clear | cq_csr.resume_valid | pin_rsp.valid | flush_req |
+  assign unit_wake[GU_CMDQ] = cmdq_pending | cq_csr.err_clear | cq_csr.resume_valid | pin_rsp.valid |
+      pin_fill.valid | flush_req |
       cmdq_rd.rsp_valid | cmdq_wr.rsp_valid;
   assign unit_wake[GU_FLTQ] = fault_bus.valid | fltq_wr.rsp_valid | fq_csr.msi_send;
   assign unit_wake[GU_MEM] = ptw_rd.req_valid | ctx_rd.req_valid | cmdq_rd.req_valid |

@@ -80,6 +80,7 @@ package lgn_pkg;
   localparam int unsigned TLB_PIN_WAYS_MAX = 2;
   localparam int unsigned SP_ENTRIES = 16;
   localparam int unsigned SP_PIN_MAX = 8;
+  localparam int unsigned TLB_REPLACE_IDX_W = 4;
   localparam int unsigned SCAN_MIN_PERIOD = 4;
 
   // walk cache and walker
@@ -442,18 +443,30 @@ package lgn_pkg;
     inval_t inval;
   } pipe_op_t;
 
+  // the entry that a write's lookup matched and that failed only the D check, which the write's
+  // fill overwrites so that no clean copy stays beside the dirty one
+  typedef struct packed {
+    logic valid;
+    logic superpage;
+    logic [TLB_REPLACE_IDX_W-1:0] index;
+    logic pinned;
+  } tlb_replace_t;
+
   // main-TLB miss to the walker
   typedef struct packed {
     xreq_t req;
     ctx_t ctx;
     logic [CTX_IDX_W-1:0] ctx_idx;
     logic stale;
+    tlb_replace_t replace;
   } walk_req_t;
 
-  // walker result written into the main TLB
+  // walker result written into the main TLB; pin is set when a fresh PIN waits on the walk
   typedef struct packed {
     tlb_entry_t entry;
     logic [CTX_IDX_W-1:0] ctx_idx;
+    logic pin;
+    tlb_replace_t replace;
   } tlb_fill_t;
 
   // answer in the central path, before the response router
@@ -586,8 +599,18 @@ package lgn_pkg;
 
   typedef struct packed {
     logic pin_done;
+    logic stale;
     xlate_status_e status;
   } pin_rsp_t;
+
+  // end of a fill that carries a PIN, from the main TLB's write stage to the command queue
+  typedef enum logic [1:0] {
+    PIN_FILL_PINNED  = 2'd0,
+    PIN_FILL_LIMIT   = 2'd1,
+    PIN_FILL_DROPPED = 2'd2
+  } pin_fill_status_e;
+
+  typedef struct packed {pin_fill_status_e status;} pin_fill_t;
 
   typedef struct packed {
     dir_mode_e dir_mode;

@@ -54,6 +54,9 @@ module lgn_cmdq_formal
   lgn_stream_if #(.T(cmd_op_t)) op_out ();
   lgn_stream_if #(.T(marker_t)) marker_out ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp_in ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill_in ();
+  assign pin_fill_in.valid = 1'b0;
+  assign pin_fill_in.data  = '0;
   lgn_sync_status_if sync ();
   lgn_prgr_if prgr_out ();
 
@@ -106,6 +109,7 @@ module lgn_cmdq_formal
       .op_out      (op_out),
       .marker_out  (marker_out),
       .pin_rsp_in  (pin_rsp_in),
+      .pin_fill_in (pin_fill_in),
       .prgr_out    (prgr_out),
       .sync        (sync),
       .hold_i      (hold_i),

@@ -29,6 +29,7 @@ module lgn_main_tlb_formal
   lgn_stream_if #(.T(crsp_t)) rsp_out ();
   lgn_flow_if #(.T(walk_req_t)) walk_out ();
   lgn_flow_if #(.T(tlb_fill_t)) fill_in ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill ();
   lgn_flow_if #(.T(credit_t)) credit_out ();
   lgn_flow_if #(.T(pred_update_t)) pred_out ();
   lgn_flow_if #(.T(inval_t)) inval_out ();
@@ -54,6 +55,7 @@ module lgn_main_tlb_formal
       .rsp_out   (rsp_out),
       .walk_out  (walk_out),
       .fill_in   (fill_in),
+      .pin_fill  (pin_fill),
       .credit_out(credit_out),
       .pred_out  (pred_out),
       .inval_out (inval_out),

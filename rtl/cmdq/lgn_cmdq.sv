@@ -11,6 +11,7 @@ module lgn_cmdq
            lgn_stream_if.source    op_out,
            lgn_stream_if.source    marker_out,
            lgn_flow_if.sink        pin_rsp_in,
+           lgn_flow_if.sink        pin_fill_in,
            lgn_prgr_if.cmdq        prgr_out,
            lgn_sync_status_if.cmdq sync,
     input  logic                   hold_i,
@@ -34,6 +35,9 @@ module lgn_cmdq
     M_AHEAD,
     M_FLIP
   } marker_source_e;
+
+  logic unused_pin_fill;
+  assign unused_pin_fill = pin_fill_in.valid ^ (^pin_fill_in.data);
 
   exec_state_e exec_q;
   flush_state_e flush_q;

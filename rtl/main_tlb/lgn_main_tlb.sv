@@ -12,6 +12,7 @@ module lgn_main_tlb
            lgn_stream_if.source   rsp_out,
            lgn_flow_if.source     walk_out,
            lgn_flow_if.sink       fill_in,
+           lgn_flow_if.source     pin_fill,
            lgn_flow_if.source     credit_out,
            lgn_flow_if.source     pred_out,
            lgn_flow_if.source     inval_out,
@@ -49,6 +50,9 @@ module lgn_main_tlb
   end
 
   typedef logic [TLB_SET_W-1:0] set_idx_t;
+
+  assign pin_fill.valid = 1'b0;
+  assign pin_fill.data  = '0;
 
   // fill queue slot, the set found on arrival
   typedef struct packed {

@@ -110,7 +110,7 @@ module lgn_ptw_respond
 
   always_ff @(posedge clk_i) begin
     if (fill_load) begin
-      fill_data <= '{entry: entry, ctx_idx: walk_i.ctx_idx};
+      fill_data <= '{entry: entry, ctx_idx: walk_i.ctx_idx, pin: 1'b0, replace: '0};
     end
   end
 

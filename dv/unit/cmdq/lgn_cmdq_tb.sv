@@ -17,6 +17,9 @@ module lgn_cmdq_tb;
   lgn_stream_if #(.T(cmd_op_t)) op ();
   lgn_stream_if #(.T(marker_t)) marker ();
   lgn_flow_if #(.T(pin_rsp_t)) pin ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill ();
+  assign pin_fill.valid = 1'b0;
+  assign pin_fill.data  = '0;
   lgn_sync_status_if sync ();
   lgn_prgr_if prgr ();
   logic hold;
@@ -49,6 +52,7 @@ module lgn_cmdq_tb;
       .op_out      (op),
       .marker_out  (marker),
       .pin_rsp_in  (pin),
+      .pin_fill_in (pin_fill),
       .prgr_out    (prgr),
       .sync        (sync),
       .hold_i      (hold),

@@ -70,6 +70,7 @@ module lgn_main_tlb_tb #(
   lgn_stream_if #(.T(crsp_t)) rsp_if ();
   lgn_flow_if #(.T(walk_req_t)) walk_if ();
   lgn_flow_if #(.T(tlb_fill_t)) fill_if ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill_if ();
   lgn_flow_if #(.T(credit_t)) credit_if ();
   lgn_flow_if #(.T(pred_update_t)) pred_if ();
   lgn_flow_if #(.T(inval_t)) inval_if ();
@@ -97,6 +98,7 @@ module lgn_main_tlb_tb #(
       .rsp_out   (rsp_if),
       .walk_out  (walk_if),
       .fill_in   (fill_if),
+      .pin_fill  (pin_fill_if),
       .credit_out(credit_if),
       .pred_out  (pred_if),
       .inval_out (inval_if),
