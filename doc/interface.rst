@@ -1360,10 +1360,29 @@ The added latency of a transaction is the number of cycles from its
 upstream address handshake (cycle 0) to the first cycle in which the
 downstream AxVALID of that transaction is high, for a transaction that
 is at the head of its order when it arrives and meets a ready
-downstream port. Each channel issues the transactions of its table
-through an issue stage that holds the entry chosen in the cycle before,
-so a transaction also waits for a channel that is issuing from its
-table. The cases below are measured on AR.
+downstream port. Transactions that do not issue at their handshake
+are kept in the port's table, and each channel issues them through an
+issue stage that holds the entry chosen from the table in the cycle
+before.
+
+A hit is free to issue when no earlier transaction holds it back. For
+a read this means that no earlier read with its ARID is waiting in the
+table or in the AR issue stage. For a write it means that every earlier
+write has been issued downstream or terminated, and that the AW issue
+stage is empty. A hit that is free to issue takes the downstream
+address register in its handshake cycle, whatever the AR issue stage
+holds.
+
+An entry in a channel's issue stage does not take the downstream
+address register in a cycle with an address handshake on that channel.
+When it has waited for a handshake in this way, the channel holds its
+AxREADY low from the next cycle until the entry has taken the
+register. An entry therefore waits for a handshake at most once, and
+takes the register in the cycle after that handshake, or later only
+while the downstream address register is still full. The same holds
+for the answer of a main-TLB hit, which enters the issue stage instead
+of taking the register when it arrives in a cycle with a handshake on
+its channel.
 
 .. list-table::
    :header-rows: 1
@@ -1371,19 +1390,18 @@ table. The cases below are measured on AR.
 
    * - Case
      - Added latency on AR and AW
-   * - Same-page filter or micro-TLB hit, no entry of the channel chosen
-       from the table in the cycle before and none ready
-     - Exactly 1 cycle.
-   * - Same-page filter or micro-TLB hit in the cycle after the channel
-       chose a table entry, with no other entry ready
-     - Exactly 4 cycles. The hit joins the table as a ready entry two
-       cycles after its handshake and issues through the stage.
+   * - Same-page filter or micro-TLB hit that is free to issue
+     - Exactly 1 cycle, also when the channel chose a table entry in
+       the cycle before or holds one in its issue stage (AR only,
+       because on AW the staged write is earlier in AW order).
    * - Main-TLB hit
      - At most 10 cycles (see `Targets`_ for the budget). An answer that
        arrives in the cycle its channel chooses another ready entry
-       waits for that entry and takes 2 cycles more than alone. A miss
-       whose request meets a queued prefetch in the miss buffer's
-       request register is sent one cycle later.
+       waits for that entry and takes 2 cycles more than alone. An
+       answer that arrives in a cycle with an address handshake on its
+       channel enters the issue stage and takes at most 2 cycles more.
+       A miss whose request meets a queued prefetch in the miss
+       buffer's request register is sent one cycle later.
 
 Write data is forwarded through one register stage. Upstream W beats
 are accepted in AW order, and the beats of a write only once its AW has
@@ -1405,7 +1423,10 @@ so several write misses walk at the same time.
 
 A transaction is bound to its translation when it becomes eligible to
 issue downstream (at the head of its ID order, and for a write at the
-head of AW order). The R beats and B responses of downstream
+head of AW order). A hit that is free to issue is bound in its
+handshake cycle. A table entry is bound as it enters the issue stage
+and stays counted in that epoch while it waits there, also when a flip
+marker arrives before it takes the downstream address register. The R beats and B responses of downstream
 transactions are returned upstream unchanged. Read data of different
 IDs may interleave upstream as it does downstream.
 
@@ -1883,10 +1904,21 @@ written. A result that arrives while the queue holds eight and none is
 written in that cycle is dropped. A drop only costs a walk, because the
 next miss of the page walks again, so the reference model does not model
 it. The queue only fills up while the walker delivers results in most
-cycles and a scan takes its cycles. After a PIN has missed and gone to
-the walker, the first result of its page that allows its access is never
-dropped, so the PIN finds the entry when the command queue sends it
-again.
+cycles and a scan takes its cycles. The fill of a PIN's walk is never
+dropped for a full queue (see `PIN`_).
+
+A lookup of any TLB (micro-TLB, same-page filter, main TLB or
+superpage array) that matches several entries of one page takes one
+that allows the access, the lowest such way in the main TLB. An entry
+whose D bit is clear does not allow a write. When a write's lookup
+matches only entries that lack D, the fill of its walk overwrites the
+matched entry instead of taking a replacement victim, and a pinned
+entry stays pinned. So a page that is read (or prefetched) before it is
+written ends with one dirty entry after the write's walk, and later
+writes to the page hit it. In the main TLB the fill takes the replacement
+victim instead when the matched way was unpinned at the lookup and has
+been pinned since. Invalidation is unchanged: every matching entry is
+removed.
 
 Commands and SYNC
 -----------------
@@ -1922,8 +1954,9 @@ completes first).
        invalidation is accepted only after the previous one has
        finished its scan.
    * - PIN
-     - The translation has been answered and CQ_STATUS.PIN_STATUS has
-       been written.
+     - The lookup has pinned its entry, the pinned fill of its walk has
+       been written, or the translation faulted, and
+       CQ_STATUS.PIN_STATUS has been written.
    * - RESUME
      - The named port has taken the resume.
    * - PRGR
@@ -1944,6 +1977,23 @@ superpage entry is pinned. A pinned entry is removed only by an
 invalidation that covers it (INVAL_ALL included) or by a quiesce in
 invalidate mode.
 
+A PIN whose lookup hits in the main TLB pins the entry it hit and
+completes. A PIN that misses goes to the walker like a demand miss,
+and may share a walk with demand requests of the same page and access
+type. The fill of that walk is written pinned, the pin limits are
+checked as it is written, and the PIN completes when the fill has been
+written. That fill is never dropped for a full fill queue, so no other
+fill can evict the page between its walk and its pin.
+
+A PIN is sent again when its walk's answer is stale, or when its fill
+is dropped because an invalidation or a quiesce flush passed the main
+TLB before the fill was written. Both need such an operation to pass
+the main TLB after the PIN entered the pipeline, which cannot happen
+while the PIN executes, because commands execute one at a time and a
+quiesce waits for the command in execution. A PIN therefore ends with
+OK or LIMIT on a mapped page, and with FAULT only for a translation
+fault.
+
 .. list-table::
    :header-rows: 1
    :widths: 15 85
@@ -1955,8 +2005,9 @@ invalidate mode.
        context or BARE directory mode, where nothing is pinned.
    * - 1 LIMIT
      - The set already holds two pinned ways, or eight superpage entries
-       are already pinned. The entry is not pinned, though it may be
-       filled as an ordinary entry.
+       are already pinned, when the entry is pinned at the lookup or at
+       its fill. The entry is not pinned, though it may be filled as an
+       ordinary entry.
    * - 2 FAULT
      - The translation faulted, including directory OFF, FAULT_ALL and
        every context fault. No fault record is written.
@@ -2663,15 +2714,23 @@ accept every order.
    * - Walk result and a full fill queue
      - The result is dropped when the queue holds eight and none is
        written in that cycle, and the page walks again on its next miss.
-       The first result that serves a PIN waiting on its walk is never
-       dropped.
+       The fill of a walk that a PIN waits on is never dropped.
    * - Fill and lookup of one page
      - A lookup that misses while a fill for its page is queued goes on
        to the walker. Its fill may create a second entry for the page.
    * - Duplicate TLB entries
-     - A lookup takes the lowest matching way, and every invalidation
-       clears every matching way, so a duplicate never changes a
-       result.
+     - A lookup takes the lowest matching way that allows the access,
+       and every invalidation clears every matching way, so a duplicate
+       never changes a result. A write's fill overwrites a clean entry
+       that its lookup matched (see `TLB model`_).
+   * - PIN and a fill of the same set
+     - The PIN's fill is written pinned, so a fill of the same set in a
+       later cycle takes another way. A PIN that hits pins the way it
+       hit in its lookup cycle.
+   * - PIN and a demand walk of the same page
+     - A PIN may attach to a demand walk, and a demand request to the
+       PIN's walk. Either way the walk's fill is written pinned and
+       answers every request on the walk.
    * - Demand miss and a prefetch for one page
      - The demand waits on the prefetch's miss-buffer entry. If the
        prefetch is dropped, faults or does not allow the access, the
