@@ -2486,7 +2486,10 @@ and increments its count. The last R beat or the B response of the
 downstream transaction decrements the count of the epoch that the
 transaction took. Terminated transactions are not counted.
 
-A flip marker changes the port's epoch. In the cycle it arrives, every
+A flip marker changes the port's epoch from the cycle after it
+arrives. A transaction bound in the cycle the marker arrives, a hit at
+its handshake included, takes the epoch before the flip. In the cycle
+the marker arrives, every
 translation held by a transaction that is not yet bound is discarded,
 whether it came from the micro-TLB, the same-page filter or a response.
 Such a transaction is looked up again when it becomes eligible. The
