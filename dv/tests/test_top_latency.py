@@ -9,7 +9,6 @@ DID = 0x0077
 PAGE = 0x0200_0000
 MICRO_TLB_LIMIT = 1
 MAIN_TLB_LIMIT = 10
-HIT_AFTER_CHOICE = 4
 PREFETCH_DISTANCES = (2, 3, 4, 5)
 
 
@@ -217,16 +216,18 @@ class HitAfterTableChoice(IssueStageTest):
         head, successor, probe = timings
         print(
             f"latency: micro-TLB hit one cycle after its channel chose a table entry {probe.latency} cycles "
-            f"(miss answered in cycle {head.valid - 1}, successor chosen in cycle {successor.valid - 2}, "
+            f"(miss answered in cycle {head.valid - 1}, successor chosen in cycle {choice} and presented in cycle {successor.valid}, "
             f"hit handshake in cycle {probe.handshake})"
         )
         self.check(head.latency == reference[0].latency, f"predecessor took {head.latency} cycles, {reference[0].latency} alone")
         self.check(successor.latency > MICRO_TLB_LIMIT, f"successor took {successor.latency} cycles, it was not held in the table")
+        self.check(probe.latency == MICRO_TLB_LIMIT, f"micro-TLB hit after a table choice took {probe.latency} cycles")
+
+        # the staged successor waits for the hit's handshake and takes the register in the next cycle
         self.check(
-            successor.valid == probe.handshake + 1,
-            f"successor presented in cycle {successor.valid}, so it was not chosen in the cycle before the hit",
+            successor.valid == released + 1,
+            f"successor presented in cycle {successor.valid}, {released} alone, so it did not wait for exactly one handshake",
         )
-        self.check(probe.latency == HIT_AFTER_CHOICE, f"micro-TLB hit after a table choice took {probe.latency} cycles")
 
 
 @pyuvm.test()
