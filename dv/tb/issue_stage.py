@@ -34,7 +34,8 @@ class AddressDriver:
         self.queue = deque()
         self.current = None
         self.handshakes = []
-        self.ready_trace = {}
+        self.ready = {}
+        self.presented = set()
         self.data = WriteData(dut, port, sampler) if channel == "aw" else None
         sampler.callbacks.append(self.sample)
 
@@ -46,9 +47,10 @@ class AddressDriver:
 
     def sample(self, cycle):
         valid = int(self.signal["valid"].value)
+        self.ready[cycle] = int(self.signal["ready"].value)
         if valid:
-            self.ready_trace[cycle] = int(self.signal["ready"].value)
-        if self.current is not None and valid and self.ready_trace[cycle]:
+            self.presented.add(cycle)
+        if self.current is not None and valid and self.ready[cycle]:
             self.current = None
             self.handshakes.append(cycle)
             if self.data is not None:
@@ -65,7 +67,10 @@ class AddressDriver:
 
     def stalls(self, first, last):
         """Cycles from first to last in which the channel held its ready low against a presented address."""
-        return [cycle for cycle in range(first, last + 1) if self.ready_trace.get(cycle) == 0]
+        return [cycle for cycle in range(first, last + 1) if cycle in self.presented and self.ready[cycle] == 0]
+
+    def ready_low(self, cycle):
+        return self.ready.get(cycle) == 0
 
 
 class WriteData:
@@ -164,6 +169,9 @@ class StagedIssueTest(TopTest):
 
     def stalls(self, port, channel, first, last):
         return self.drivers[(port, channel)].stalls(first, last)
+
+    def ready_low(self, port, channel, cycle):
+        return self.drivers[(port, channel)].ready_low(cycle)
 
 
 def latency(transaction):

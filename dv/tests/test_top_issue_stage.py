@@ -29,14 +29,14 @@ class IssueRulesTest(StagedIssueTest):
     def check_table_entries(self, port, channel, transactions, label):
         """A table entry never takes the register in a handshake cycle, and ready drops only to let one in."""
         handshakes = {transaction.cycle for transaction in transactions}
+        first = min(handshakes)
         table = [transaction for transaction in transactions if latency(transaction) > MICRO_TLB_LIMIT]
         for entry in table:
             self.check(
                 valid(entry) - 1 not in handshakes,
                 f"{label}: table entry va {entry.address:#x} took the {channel.upper()} register in cycle "
-                f"{valid(entry) - 1}, which had an address handshake",
+                f"{valid(entry) - 1 - first}, which had an address handshake",
             )
-        first = min(handshakes)
         last = max(valid(transaction) for transaction in transactions)
         stalls = self.stalls(port, channel, first, last)
         taken = {valid(entry) - 1 for entry in table}
@@ -162,7 +162,7 @@ class SameIdHitBehindStagedRead(IssueRulesTest):
             f"it takes the register in cycle {stage + 1}",
         )
         self.check(
-            self.stalls(MEASURED, "ar", stage + 1 + start, stage + 1 + start) == [stage + 1 + start],
+            self.ready_low(MEASURED, "ar", stage + 1 + start),
             f"ARREADY not low in cycle {stage + 1}, after the handshake that the staged entry waited for",
         )
         self.check_table_entries(MEASURED, "ar", transactions, "same-ID hits behind a staged read")
@@ -235,13 +235,15 @@ class HitPastStagedReadAtFlip(IssueRulesTest):
     at the ports, so it is located by the staged read's address: the old page means it was bound before the
     flip, the new page that the flip discarded its translation. In the first trial with the old page after one
     with the new page the flip falls in the cycle of the staged read's choice or the next one, where the hit of
-    another ID has its handshake. That trial or the next therefore places the flip in the hit's handshake cycle,
-    one cycle apart at most, and every later trial places it after the handshake.
+    another ID has its handshake. That trial or the next therefore places the flip in the hit's handshake
+    cycle, one cycle apart at most, and every later trial places it after the handshake. From the next trial on
+    the SYNC must wait for the hit's response, which takes a hit bound in the cycle of the flip to count in the
+    epoch before it.
 
     Port 0's downstream responses are held for 400 cycles, so a SYNC that did not wait for a read would write
     its MSI long before that read's last beat. The downstream slave answers in address order, and the hit's
-    read, which goes downstream ahead of the staged read, is moved behind it and answered 100 cycles late, so that a SYNC that
-    waited for the staged read only is told apart from one that waited for both.
+    read, which goes downstream ahead of the staged read, is moved behind it and answered 100 cycles late. A
+    SYNC that waited for the staged read only is then told apart from one that waited for both.
     """
 
     budget = 600_000
@@ -365,7 +367,7 @@ class HitPastStagedReadAtFlip(IssueRulesTest):
         self.check_order(transactions[:-1], f"{label}: reads of one ID")
         if trial.old:
             self.check(
-                valid(trial.staged) == trial.hit.cycle + 2 and self.stalls(MEASURED, "ar", trial.hit.cycle + 1, trial.hit.cycle + 1),
+                valid(trial.staged) == trial.hit.cycle + 2 and self.ready_low(MEASURED, "ar", trial.hit.cycle + 1),
                 f"{label}: staged read presented in cycle {valid(trial.staged)}, hit handshake in cycle {trial.hit.cycle}; "
                 "it must wait for that handshake and take the register in the next cycle, with ARREADY low",
             )
