@@ -7,6 +7,7 @@ from .formats import (
     PAGE_SHIFT,
     PAGE_SIZE,
     PROCESS_ENTRY_BYTES,
+    PTE_D,
     PTE_R,
     PTE_RESERVED,
     PTE_V,
@@ -107,6 +108,7 @@ class Outcome:
     restarts: tuple = ()
     epoch: int = 0
     hint: bool = False
+    dirty: bool = False
 
     @property
     def fault(self):
@@ -152,6 +154,18 @@ class Pin:
     size: int
     s1_size: int
     gpa: int
+    clean: bool = False
+    dirty: bool = True
+
+
+@dataclass
+class Held:
+    """A main-TLB entry that an access used, and whether it may lack D or may have it."""
+
+    certain: bool
+    outcome: Outcome
+    clean: bool
+    dirty: bool
 
 
 def formats_of(context):
@@ -488,7 +502,7 @@ class IommuModel:
         if context.mode == Mode.BYPASS:
             if address >> 48:
                 return self.fault_outcome(access, Cause.ACCESS_FAULT, context, epoch=epoch)
-            return Outcome(pa=address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch)
+            return Outcome(pa=address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch, dirty=True)
         tags = (context.kind, context.vmid, context.asid if context.kind != Kind.S2 else 0)
         try:
             if context.mode == Mode.S1:
@@ -508,6 +522,7 @@ class IommuModel:
                 global_ = leaf.global_
                 pa = leaf.address
                 gpa_page = None
+                dirty = bool(leaf.pte & PTE_D)
             elif context.mode == Mode.S2:
                 walk, leaf = translate_stage2(
                     self.memory, context.s2_format, context.s2_root, address, access, context.ade, epoch, cached_epoch, interference
@@ -516,6 +531,7 @@ class IommuModel:
                 global_ = False
                 pa = leaf.address
                 gpa_page = address & ~(size - 1)
+                dirty = bool(leaf.pte & PTE_D)
             else:
                 walk, s1_leaf, s2_leaf = translate_nested(
                     self.memory,
@@ -537,6 +553,7 @@ class IommuModel:
                 global_ = s1_leaf.global_
                 pa = s2_leaf.address
                 gpa_page = s1_leaf.address & ~(size - 1)
+                dirty = bool(s1_leaf.pte & s2_leaf.pte & PTE_D)
         except WalkFault as fault:
             return self.fault_outcome(
                 access, fault.cause, context, fault.gpa, fault.s1_table, epoch=epoch, tags=tags, walk=fault.walk
@@ -556,6 +573,7 @@ class IommuModel:
             events=tuple(walk.events),
             restarts=tuple(walk.restarts),
             epoch=epoch,
+            dirty=dirty or access.write,
         )
 
     def translate(self, access, epoch=None, interference=None, reuse=False):
@@ -573,7 +591,7 @@ class IommuModel:
         if self.dir_mode == DirMode.BARE:
             if access.address >> 48:
                 return Outcome(cause=Cause.ACCESS_FAULT, record=None, epoch=epoch)
-            return Outcome(pa=access.address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch)
+            return Outcome(pa=access.address, size=PAGE_SIZE, s1_size=PAGE_SIZE, epoch=epoch, dirty=True)
         context = self.read_context(access.did, access.pid, epoch)
         return self.translate_with(access, context, epoch, interference=interference, reuse=reuse)
 
@@ -771,6 +789,11 @@ class IommuModel:
             return PinStatus.FAULT
         if outcome.kind is None:
             return PinStatus.OK
+        # a write PIN that matches only a clean entry walks, and its fill overwrites that entry
+        if access.write:
+            clean, dirty = False, True
+        else:
+            clean, dirty = self.possible_d(access, outcome)
         entry = Pin(
             outcome.kind,
             outcome.vmid,
@@ -780,10 +803,14 @@ class IommuModel:
             outcome.size,
             outcome.s1_size,
             outcome.gpa_page or 0,
+            clean,
+            dirty,
         )
         self.translation_used(access, outcome, certain=False)
         for pin in self.pins:
             if (pin.kind, pin.vmid, pin.asid, pin.va, pin.size) == (entry.kind, entry.vmid, entry.asid, entry.va, entry.size):
+                if access.write:
+                    pin.clean, pin.dirty = False, True
                 return PinStatus.OK
         if entry.size >= GIB:
             if sum(1 for pin in self.pins if pin.size >= GIB) >= 8:
@@ -798,13 +825,26 @@ class IommuModel:
         return PinStatus.OK
 
     def pinned(self, access, outcome):
+        return self.pin_of(access, outcome) is not None
+
+    def pin_of(self, access, outcome):
         if outcome.fault or outcome.kind is None:
-            return False
+            return None
         for pin in self.pins:
             same_tags = (pin.kind, pin.vmid) == (outcome.kind, outcome.vmid) and (pin.asid == outcome.asid or pin.global_)
             if same_tags and pin.size == outcome.size and pin.va == access.address & ~(pin.size - 1):
-                return True
-        return False
+                return pin
+        return None
+
+    def possible_d(self, access, outcome):
+        """Whether the entry that a read of access finds may lack D, and whether it may have D."""
+        clean = not outcome.dirty
+        held = self.held_pages.get((access.did, access.pid, access.address >> PAGE_SHIFT))
+        if held is None:
+            return clean, not clean
+        if held.certain and len(self.held_pages) <= HELD_PAGES:
+            return held.clean, held.dirty
+        return held.clean or clean, held.dirty or not clean
 
     # entries the caches hold, for walker-read counts
 
@@ -843,12 +883,25 @@ class IommuModel:
         certain = certain and not any(self.covers_entry(command, outcome, access.address) for command in unsettled)
         key = (access.did, access.pid, access.address >> PAGE_SHIFT)
         held = self.held_pages.get(key)
-        self.held_pages[key] = (certain or bool(held and held[0]), outcome)
+        if access.write:
+            # the write hit an entry with D, or its fill overwrote the clean entry that it matched
+            clean = bool(held and held.clean) and not certain
+            dirty = True
+        elif held and held.certain:
+            clean, dirty = held.clean, held.dirty
+        else:
+            clean = bool(held and held.clean) or not outcome.dirty
+            dirty = bool(held and held.dirty) or outcome.dirty
+        self.held_pages[key] = Held(certain or bool(held and held.certain), outcome, clean, dirty)
+        pin = self.pin_of(access, outcome)
+        if pin is not None and access.write:
+            pin.dirty = True
+            pin.clean = pin.clean and not certain
 
     def forget_covered(self, command):
         """Drop the entries that an invalidation removes once its SYNC completes."""
-        for key, (_, outcome) in list(self.held_pages.items()):
-            if self.covers_entry(command, outcome, key[2] << PAGE_SHIFT):
+        for key, held in list(self.held_pages.items()):
+            if self.covers_entry(command, held.outcome, key[2] << PAGE_SHIFT):
                 del self.held_pages[key]
         for did, pid in list(self.held_contexts):
             if self.covers_context(command, Access(0, did=did, pid=pid)):
@@ -888,17 +941,26 @@ class IommuModel:
             directory_reads = (directory, directory)
         else:
             directory_reads = (0, directory)
-        if outcome.kind is None or self.pinned(access, outcome):
+        if outcome.kind is None:
             return (0, 0), directory_reads
+        walk = (1, tables) if outcome.vmid in self.walked_vmids else (tables, tables)
+        pin = self.pin_of(access, outcome)
         held = self.held_pages.get((access.did, access.pid, access.address >> PAGE_SHIFT))
-        if held and held[0] and len(self.held_pages) <= HELD_PAGES:
-            table_reads = (0, 0)
+        if pin is not None:
+            found = pin
+        elif held and held.certain and len(self.held_pages) <= HELD_PAGES:
+            found = held
         elif held:
-            table_reads = (0, tables)
-        elif outcome.vmid in self.walked_vmids:
-            table_reads = (1, tables)
+            return (0, tables), directory_reads
         else:
-            table_reads = (tables, tables)
+            return walk, directory_reads
+        # an entry without D does not allow a write, which walks once and makes the entry dirty
+        if not access.write or not found.clean:
+            table_reads = (0, 0)
+        elif not found.dirty:
+            table_reads = walk
+        else:
+            table_reads = (0, tables)
         return table_reads, directory_reads
 
     # Q-channel
