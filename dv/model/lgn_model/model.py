@@ -903,6 +903,9 @@ class IommuModel:
         for key, held in list(self.held_pages.items()):
             if self.covers_entry(command, held.outcome, key[2] << PAGE_SHIFT):
                 del self.held_pages[key]
+            elif self.covers_context(command, Access(0, did=key[0], pid=key[1])):
+                # a reloaded context entry may not probe a size that it has not filled since, so the next lookup may walk
+                held.certain = False
         for did, pid in list(self.held_contexts):
             if self.covers_context(command, Access(0, did=did, pid=pid)):
                 del self.held_contexts[(did, pid)]

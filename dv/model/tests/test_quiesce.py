@@ -159,9 +159,13 @@ def test_walk_made_stale_by_an_unsettled_invalidation_may_not_fill(warm):
 def test_context_invalidation_leaves_pages_but_reads_the_directory(warm):
     model, _, ring, _ = warm
     model.translation_used(access(0), stamp=model.access_seen(access(0)))
+    submit(model, ring, Command(Opcode.PIN, did=DID, address=PAGE + 3 * KIB4))
     submit(model, ring, Command(Opcode.INVAL_CTX, did=DID), Command(Opcode.SYNC))
     model.sync_completed()
-    assert model.expected_reads(access(0, 0x20)) == ((0, 0), (2, 2))
+    assert model.expected_reads(access(0, 0x20)) == ((0, 3), (2, 2))
+    assert model.expected_reads(access(3, 0x20)) == ((0, 0), (2, 2))
+    model.translation_used(access(0, 0x20), stamp=model.access_seen(access(0, 0x20)))
+    assert model.expected_reads(access(0, 0x30)) == ((0, 0), (0, 0))
 
 
 def test_walker_reads_are_not_predicted_with_prefetch(warm):
