@@ -151,7 +151,7 @@ Failing test, known weakness against the specification
 
 | Item | Reason |
 | --- | --- |
-| `top_pin_fill_race` PinRacesFillsFastMemory fails. A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned. The suite is marked as a known issue, so it does not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles. The main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
+| `top_pin_fill_race` PinRacesFillsFastMemory fails at seed 1 and passes at seeds 2 and 3 (`top_pin_fill_race_seed2`, `top_pin_fill_race_seed3`). A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned. The three suites are marked as known issues, so they do not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles. The main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
 
 Limits by design, stated by the specification or the microarchitecture
 
