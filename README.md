@@ -136,8 +136,8 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each. One test fails and
-is marked as a known issue (below), and no data corruption or hang is
+and feature not yet built, a line and a reason each. Three tests fail and
+are marked as known issues (below), and no data corruption or hang is
 known. The hang of a PRGR written too far behind its SYNC is a rule for
 software that the specification states.
 
@@ -152,6 +152,8 @@ Failing test, known weakness against the specification
 | Item | Reason |
 | --- | --- |
 | `top_pin_fill_race` PinRacesFillsFastMemory fails at seed 1 and passes at seeds 2 and 3 (`top_pin_fill_race_seed2`, `top_pin_fill_race_seed3`). A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned. The three suites are marked as known issues, so they do not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles. The main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
+| `top_dirty_fill` ReadPinThenWrites fails. After a PIN with WRITE=0 of a page whose leaf lacks D, the first write walks once as it must, but a write after eight other pages of the set were read walks again, so the dirty entry was not the pinned one. The suite is marked as a known issue | the specification now has a write's fill overwrite the clean entry that its lookup matched, keeping its pin. The pinned entry stays clean, so the write's fill went to another way. The overwrite is not built yet |
+| `top_dirty_fill` WritePinOfCleanPin fails. A PIN with WRITE=1 of a page pinned clean, in a set that already holds two pinned ways, completes with PIN_STATUS LIMIT (1) where the specification gives OK, because the entry was already pinned, and a write after a refill of the set walks again | the same missing overwrite, so the PIN's fill is taken as a third pinned way of the set |
 
 Limits by design, stated by the specification or the microarchitecture
 
