@@ -143,8 +143,28 @@ free one; while at most one slot is free, the entries of a used slot
 are dropped in turn, so a fill never waits and a free slot is always
 there.
 
+An entry of the page gives a hit only when its permissions, and D for a
+write, allow the access. A fill drops every other entry of its context
+whose pages overlap its own, so at most one entry of a page is present,
+and the hit and the entry index read one cycle later need no priority
+choice. A miss whose lookup found the entry of its page, one that did
+not allow the access, keeps that entry's index in its miss-buffer
+entry, and its fill writes that entry instead of a victim. This is the
+case of a write to a page that a read or a prefetch filled without D,
+and of a privileged access to a page that only user accesses have
+used. The dirty translation then takes the place of the clean one, and
+no other entry is evicted. The index can be stale when the answer
+arrives, because the entry may have been invalidated or replaced in
+the meantime. The fill then evicts whatever the entry holds, which is
+harmless because no entry is pinned, and the overlap drop still leaves
+one entry of the page. Any other fill takes the first free entry, else
+the entry under a round-robin pointer, which moves only on such fills.
+
 Each channel also keeps its last translation as a same-page filter, so
-a master that stays in one page costs no micro-TLB compare at all. When
+a master that stays in one page costs no micro-TLB compare at all. A
+filter hits under the same rule as an entry, so a filter that holds a
+translation without D, or one not yet used privileged, leaves the
+access to the micro-TLB compare. When
 the filter moves to a new page it sends a prefetch for the page one or
 two pages ahead, whose answer fills the micro-TLB before the master
 gets there. The page that entered the filter is registered first, and

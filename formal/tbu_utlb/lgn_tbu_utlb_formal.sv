@@ -17,22 +17,23 @@ module lgn_tbu_utlb_formal
     input logic    [1:0] fire_i,
 
     // fills
-    input logic              fill_valid_i,
-    input logic              fill_did_i,
-    input logic              fill_pid_i,
-    input logic              fill_page_i,
-    input logic              fill_page_2m_i,
-    input xlate_kind_e       fill_kind_i,
-    input logic              fill_vmid_i,
-    input logic              fill_asid_i,
-    input logic              fill_global_i,
-    input page_size_e        fill_size_i,
-    input page_size_e        fill_s1_size_i,
-    input perm_t             fill_perm_i,
-    input logic              fill_dirty_i,
-    input logic              fill_priv_seen_i,
-    input logic        [1:0] fill_filter_i,
-    input access_t           fill_access_i,
+    input logic                fill_valid_i,
+    input logic                fill_did_i,
+    input logic                fill_pid_i,
+    input logic                fill_page_i,
+    input logic                fill_page_2m_i,
+    input xlate_kind_e         fill_kind_i,
+    input logic                fill_vmid_i,
+    input logic                fill_asid_i,
+    input logic                fill_global_i,
+    input page_size_e          fill_size_i,
+    input page_size_e          fill_s1_size_i,
+    input perm_t               fill_perm_i,
+    input logic                fill_dirty_i,
+    input logic                fill_priv_seen_i,
+    input utlb_replace_t       fill_replace_i,
+    input logic          [1:0] fill_filter_i,
+    input access_t             fill_access_i,
 
     // invalidation markers
     input logic         inval_valid_i,
@@ -121,6 +122,8 @@ module lgn_tbu_utlb_formal
   lookup_t late_query[2];
   held_t late_held[2];
   logic [PPN_W-1:0] late_page[2];
+  utlb_replace_t late_replace[2];
+  utlb_replace_t table_replace;
   logic [1:0] new_page;
   lookup_t page_query[2];
   logic busy;
@@ -129,27 +132,30 @@ module lgn_tbu_utlb_formal
       .UTLB_ENTRIES(UTLB_ENTRIES),
       .CTX_SLOTS   (CTX_SLOTS)
   ) u_utlb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .query_i       (query),
-      .hit_o         (hit),
-      .table_held_o  (table_held),
-      .channel_fire_i(fire_i),
-      .late_fire_o   (late_fire),
-      .late_hit_o    (late_hit),
-      .late_query_o  (late_query),
-      .late_held_o   (late_held),
-      .late_page_o   (late_page),
-      .fill_valid_i  (fill_valid_i),
-      .fill_i        (fill),
-      .fill_filter_i (fill_filter_i),
-      .fill_access_i (fill_access_i),
-      .inval_valid_i (inval_valid_i),
-      .inval_i       (inval),
-      .page_ahead_i  (page_ahead_i),
-      .new_page_o    (new_page),
-      .page_query_o  (page_query),
-      .busy_o        (busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .query_i        (query),
+      .hit_o          (hit),
+      .table_held_o   (table_held),
+      .channel_fire_i (fire_i),
+      .late_fire_o    (late_fire),
+      .late_hit_o     (late_hit),
+      .late_query_o   (late_query),
+      .late_held_o    (late_held),
+      .late_page_o    (late_page),
+      .late_replace_o (late_replace),
+      .table_replace_o(table_replace),
+      .fill_valid_i   (fill_valid_i),
+      .fill_i         (fill),
+      .fill_replace_i (fill_replace_i),
+      .fill_filter_i  (fill_filter_i),
+      .fill_access_i  (fill_access_i),
+      .inval_valid_i  (inval_valid_i),
+      .inval_i        (inval),
+      .page_ahead_i   (page_ahead_i),
+      .new_page_o     (new_page),
+      .page_query_o   (page_query),
+      .busy_o         (busy)
   );
 
   // the watched entry as it is written, and whether a marker has covered it

@@ -125,6 +125,8 @@ module lgn_tbu
   lookup_t late_query[2];
   held_t late_held[2];
   logic [PPN_W-1:0] late_page[2];
+  utlb_replace_t late_replace[2];
+  utlb_replace_t table_replace;
 
   always_comb begin
     query[LP_AR] =
@@ -154,12 +156,14 @@ module lgn_tbu
       alloc[ch].owner_valid = 1'b1;
       alloc[ch].prefetch = 1'b0;
       alloc[ch].query = late_query[ch];
+      alloc[ch].replace = late_replace[ch];
     end
     alloc_req[LP_TBL] = !hit[LP_TBL] && !match[LP_TBL] &&
         (table_lookup || ((|prefetch_take) && prefetch_room));
     alloc[LP_TBL].owner_valid = table_lookup;
     alloc[LP_TBL].prefetch = !table_lookup;
     alloc[LP_TBL].query = query[LP_TBL];
+    alloc[LP_TBL].replace = table_replace;
   end
 
   // answers and markers
@@ -209,25 +213,28 @@ module lgn_tbu
   ) u_utlb (
       .clk_i,
       .rst_ni,
-      .query_i       (query),
-      .hit_o         (hit),
-      .table_held_o  (table_held),
-      .channel_fire_i(new_fire),
-      .late_fire_o   (late_fire),
-      .late_hit_o    (late_hit),
-      .late_query_o  (late_query),
-      .late_held_o   (late_held),
-      .late_page_o   (late_page),
-      .fill_valid_i  (answer_fill),
-      .fill_i        (fill),
-      .fill_filter_i (fill_filter),
-      .fill_access_i (rsp_entry.query.access),
-      .inval_valid_i (inval),
-      .inval_i       (xreq.rsp.inval),
-      .page_ahead_i  (pf_dist_q),
-      .new_page_o    (new_page),
-      .page_query_o  (page_query),
-      .busy_o        (utlb_busy)
+      .query_i        (query),
+      .hit_o          (hit),
+      .table_held_o   (table_held),
+      .channel_fire_i (new_fire),
+      .late_fire_o    (late_fire),
+      .late_hit_o     (late_hit),
+      .late_query_o   (late_query),
+      .late_held_o    (late_held),
+      .late_page_o    (late_page),
+      .late_replace_o (late_replace),
+      .table_replace_o(table_replace),
+      .fill_valid_i   (answer_fill),
+      .fill_i         (fill),
+      .fill_replace_i (rsp_entry.replace),
+      .fill_filter_i  (fill_filter),
+      .fill_access_i  (rsp_entry.query.access),
+      .inval_valid_i  (inval),
+      .inval_i        (xreq.rsp.inval),
+      .page_ahead_i   (pf_dist_q),
+      .new_page_o     (new_page),
+      .page_query_o   (page_query),
+      .busy_o         (utlb_busy)
   );
 
   logic mb_stalled;

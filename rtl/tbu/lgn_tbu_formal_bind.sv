@@ -107,7 +107,7 @@ bind lgn_tbu lgn_tbu_formal_chk #(
     .fill_kind       (u_utlb.fill_i.xlate.kind),
     .fill_size       (u_utlb.fill_i.xlate.size),
     .fill_s1_size    (u_utlb.fill_i.xlate.s1_size),
-    .fill_victim     (u_utlb.victim),
+    .fill_index      (u_utlb.fill_index),
     .utlb_valid      (u_utlb.valid_q),
     .utlb_entry      (u_utlb.entry_q),
     .filter_valid    (u_utlb.filter_valid_q),

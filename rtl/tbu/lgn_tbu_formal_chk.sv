@@ -133,7 +133,7 @@ module lgn_tbu_formal_chk
     input xlate_kind_e                                            fill_kind,
     input page_size_e                                             fill_size,
     input page_size_e                                             fill_s1_size,
-    input logic        [  UTLB_IDX_W-1:0]                         fill_victim,
+    input logic        [  UTLB_IDX_W-1:0]                         fill_index,
     input logic        [UTLB_ENTRIES-1:0]                         utlb_valid,
     input logic        [UTLB_ENTRIES-1:0][VPN_W+$bits(xlate_t):0] utlb_entry,
     input logic        [             1:0]                         filter_valid,
@@ -742,8 +742,8 @@ module lgn_tbu_formal_chk
 
   always_ff @(posedge clk_i) begin
     if (fill_valid) begin
-      entry_did_q[fill_victim] <= fill_did;
-      entry_pid_q[fill_victim] <= fill_pid;
+      entry_did_q[fill_index] <= fill_did;
+      entry_pid_q[fill_index] <= fill_pid;
     end
   end
 

@@ -78,12 +78,22 @@ package lgn_tbu_pkg;
     xlate_t xlate;
   } utlb_entry_t;
 
+  // micro-TLB entry of the page that a lookup found but that does not allow its access, which
+  // the fill of its miss overwrites
+  localparam int unsigned UTLB_INDEX_W = $clog2(UTLB_ENTRIES);
+
+  typedef struct packed {
+    logic                    valid;
+    logic [UTLB_INDEX_W-1:0] index;
+  } utlb_replace_t;
+
   // a miss-buffer entry: a demand miss has an owner in the transaction table, which keeps the
   // flag itself, a prefetch has none
   typedef struct packed {
-    logic    owner_valid;
-    logic    prefetch;
-    lookup_t query;
+    logic          owner_valid;
+    logic          prefetch;
+    lookup_t       query;
+    utlb_replace_t replace;
   } alloc_t;
 
   // page-number bits below the page size

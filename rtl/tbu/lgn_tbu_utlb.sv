@@ -24,11 +24,17 @@ module lgn_tbu_utlb
     output held_t               late_held_o [2],
     output logic    [PPN_W-1:0] late_page_o [2],
 
-    // fill from an answer, and the filter of the channel that asked
-    input logic              fill_valid_i,
-    input utlb_entry_t       fill_i,
-    input logic        [1:0] fill_filter_i,
-    input access_t           fill_access_i,
+    // the entry of the page that a lookup found but could not use: AR and AW from the registered
+    // lookup, the table port at once
+    output utlb_replace_t late_replace_o [2],
+    output utlb_replace_t table_replace_o,
+
+    // fill from an answer, the entry its lookup found, and the filter of the channel that asked
+    input logic                fill_valid_i,
+    input utlb_entry_t         fill_i,
+    input utlb_replace_t       fill_replace_i,
+    input logic          [1:0] fill_filter_i,
+    input access_t             fill_access_i,
 
     input logic   inval_valid_i,
     input inval_t inval_i,
@@ -75,6 +81,7 @@ module lgn_tbu_utlb
   logic [UTLB_ENTRIES-1:0] bypass_q;
   logic [IDX_W-1:0] victim_ptr_q;
   logic [IDX_W-1:0] victim;
+  logic [IDX_W-1:0] fill_index;
   ctx_tag_t [CTX_SLOTS-1:0] ctx_q;
   logic [SLOT_IDX_W-1:0] ctx_ptr_q;
 
@@ -111,7 +118,9 @@ module lgn_tbu_utlb
     end
   end
 
-  // every port against every entry in parallel
+  // Every port against every entry in parallel. An entry of the page that does not allow the
+  // access is no hit, but its index is kept for the fill of the miss.
+  logic [UTLB_ENTRIES-1:0] page_match[LOOKUP_PORTS];
   logic [UTLB_ENTRIES-1:0] port_match[LOOKUP_PORTS];
   logic [1:0] filter_match;
   always_comb begin
@@ -123,8 +132,8 @@ module lgn_tbu_utlb
         end else begin
           same_page = ((query_i[port].tag.vpn & ~VPN_W'(low_of(low_q[e]))) == entry_q[e].vpn);
         end
-        port_match[port][e] = valid_q[e] && same_page && (|(slot_q[e] & ctx_hit[port])) &&
-            access_allowed(
+        page_match[port][e] = valid_q[e] && same_page && (|(slot_q[e] & ctx_hit[port]));
+        port_match[port][e] = page_match[port][e] && access_allowed(
           entry_q[e].xlate.kind,
           entry_q[e].xlate.perm,
           entry_q[e].xlate.dirty,
@@ -159,7 +168,8 @@ module lgn_tbu_utlb
   endfunction
 
   // translation of the table port
-  logic [IDX_W-1:0] port_index[2];
+  logic [IDX_W-1:0] port_index[LOOKUP_PORTS];
+  logic [LOOKUP_PORTS-1:0] page_found;
   always_comb begin
     line_t table_entry;
     table_entry = '0;
@@ -170,16 +180,21 @@ module lgn_tbu_utlb
     end
     table_held_o = held_of(table_entry.xlate.kind, table_entry.xlate.size, table_entry.xlate.ppn);
 
-    // the entry that AR and AW hit, read from the array one cycle on
-    for (int ch = 0; ch < 2; ch++) begin
-      port_index[ch] = '0;
+    // The one entry of the page: the entry that AR and AW hit, read from the array one cycle on,
+    // or the entry that the fill of a miss overwrites.
+    for (int port = 0; port < LOOKUP_PORTS; port++) begin
+      port_index[port] = '0;
       for (int e = 0; e < UTLB_ENTRIES; e++) begin
-        if (port_match[ch][e]) begin
-          port_index[ch] = port_index[ch] | IDX_W'(e);
+        if (page_match[port][e]) begin
+          port_index[port] = port_index[port] | IDX_W'(e);
         end
       end
+      page_found[port] = |page_match[port];
     end
   end
+
+  assign table_replace_o.valid = page_found[LP_TBL];
+  assign table_replace_o.index = UTLB_INDEX_W'(port_index[LP_TBL]);
 
   always_comb begin
     hit_o = '0;
@@ -199,8 +214,9 @@ module lgn_tbu_utlb
   logic late_inval_q;
   lookup_t late_query_q[2];
   logic [IDX_W-1:0] late_index_q[2];
+  logic [1:0] late_found_q;
   logic late_fill_q;
-  logic [IDX_W-1:0] late_victim_q;
+  logic [IDX_W-1:0] late_fill_index_q;
   logic [1:0] late_filter_q;
   held_t late_filter_held_q[2];
   held_t evicted_q;
@@ -227,12 +243,13 @@ module lgn_tbu_utlb
     for (int ch = 0; ch < 2; ch++) begin
       late_query_q[ch] <= query_i[ch];
       late_index_q[ch] <= port_index[ch];
+      late_found_q[ch] <= page_found[ch];
       late_filter_q[ch] <= filter_match[ch];
       late_filter_held_q[ch] <= held_of(
           filter_q[ch].xlate.kind, filter_q[ch].xlate.size, filter_q[ch].xlate.ppn
       );
     end
-    late_victim_q <= victim;
+    late_fill_index_q <= fill_index;
   end
 
   // The translation of AR and AW is read one cycle after the handshake, so that the upstream
@@ -240,8 +257,11 @@ module lgn_tbu_utlb
   // entry, whose old translation is kept for that cycle.
   always_ff @(posedge clk_i) begin
     if (fill_valid_i) begin
-      evicted_q <= held_of(entry_q[victim].xlate.kind, entry_q[victim].xlate.size,
-                           entry_q[victim].xlate.ppn);
+      evicted_q <= held_of(
+          entry_q[fill_index].xlate.kind,
+          entry_q[fill_index].xlate.size,
+          entry_q[fill_index].xlate.ppn
+      );
     end
   end
 
@@ -251,7 +271,7 @@ module lgn_tbu_utlb
       logic [PPN_W-1:0] page;
       if (late_filter_q[ch]) begin
         late_held_o[ch] = late_filter_held_q[ch];
-      end else if (late_fill_q && (late_victim_q == late_index_q[ch])) begin
+      end else if (late_fill_q && (late_fill_index_q == late_index_q[ch])) begin
         late_held_o[ch] = evicted_q;
       end else begin
         late_held_o[ch] = held_of(
@@ -271,6 +291,13 @@ module lgn_tbu_utlb
   assign late_fire_o  = late_fire_q;
   assign late_hit_o   = late_hit_q;
   assign late_query_o = late_query_q;
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      late_replace_o[ch].valid = late_found_q[ch];
+      late_replace_o[ch].index = UTLB_INDEX_W'(late_index_q[ch]);
+    end
+  end
 
   // Context slot of a fill: the slot of its context, else the first slot that no valid entry
   // names. One slot is kept free: while at most one is, the entries of a used slot, taken in
@@ -337,6 +364,11 @@ module lgn_tbu_utlb
     end
   end
 
+  // A fill whose lookup found an entry of its page writes that entry, so that a write's dirty
+  // translation takes the place of the clean one. The index may be stale by now, which only
+  // evicts another entry, as the overlap below still drops every other entry of the page.
+  assign fill_index = fill_replace_i.valid ? IDX_W'(fill_replace_i.index) : victim;
+
   line_t fill_line;
   always_comb begin
     fill_line.vpn = fill_i.tag.vpn & ~VPN_W'(low_mask(fill_i.xlate.size));
@@ -345,8 +377,8 @@ module lgn_tbu_utlb
   end
 
   // A fill drops every entry of its slot whose pages overlap its own, so that at most one entry
-  // matches a query and the hit is read without a priority choice. A valid entry names a used
-  // slot, so the slot compare is taken without the choice of the fill's slot.
+  // of a page matches a query and its index is read without a priority choice. A valid entry
+  // names a used slot, so the slot compare is taken without the choice of the fill's slot.
   logic [UTLB_ENTRIES-1:0] overlap;
   always_comb begin
     logic [26:0] fill_low;
@@ -413,7 +445,9 @@ module lgn_tbu_utlb
       valid_q <= valid_q & ~inval_hit & ~flush_hit;
       if (fill_valid_i) begin
         valid_q <= valid_q & ~inval_hit & ~flush_hit & ~overlap;
-        valid_q[victim] <= 1'b1;
+        valid_q[fill_index] <= 1'b1;
+      end
+      if (fill_valid_i && !fill_replace_i.valid) begin
         victim_ptr_q <= (victim_ptr_q == IDX_W'(UTLB_ENTRIES - 1)) ? '0 : victim_ptr_q + 1'b1;
       end
       if (flush) begin
@@ -426,10 +460,10 @@ module lgn_tbu_utlb
   // slot, so that the write does not wait for the compare.
   always_ff @(posedge clk_i) begin
     if (fill_valid_i) begin
-      entry_q[victim]  <= fill_line;
-      slot_q[victim]   <= fill_slot;
-      bypass_q[victim] <= (fill_i.xlate.kind == KIND_BYPASS);
-      low_q[victim]    <= groups_of(fill_i.xlate.size);
+      entry_q[fill_index]  <= fill_line;
+      slot_q[fill_index]   <= fill_slot;
+      bypass_q[fill_index] <= (fill_i.xlate.kind == KIND_BYPASS);
+      low_q[fill_index]    <= groups_of(fill_i.xlate.size);
       for (int s = 0; s < CTX_SLOTS; s++) begin
         if (first_free[s]) begin
           ctx_q[s] <= ctx_of(fill_i.tag.did, fill_i.tag.pid);
@@ -448,7 +482,7 @@ module lgn_tbu_utlb
       // the entry is read from the array one cycle on, unless a fill of the handshake cycle
       // wrote over it or it is no longer valid, which only skips the load
       load_from_hit[ch]  = late_entry_hit_q[ch] && !late_inval_q && !inval_valid_i &&
-          valid_q[late_index_q[ch]] && !(late_fill_q && (late_victim_q == late_index_q[ch]));
+          valid_q[late_index_q[ch]] && !(late_fill_q && (late_fill_index_q == late_index_q[ch]));
       load_from_fill[ch] = fill_valid_i && fill_filter_i[ch];
     end
   end
