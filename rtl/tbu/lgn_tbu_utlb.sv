@@ -81,6 +81,7 @@ module lgn_tbu_utlb
   logic [UTLB_ENTRIES-1:0] bypass_q;
   logic [IDX_W-1:0] victim_ptr_q;
   logic [IDX_W-1:0] victim;
+  logic [IDX_W-1:0] replace_index;
   logic [IDX_W-1:0] fill_index;
   ctx_tag_t [CTX_SLOTS-1:0] ctx_q;
   logic [SLOT_IDX_W-1:0] ctx_ptr_q;
@@ -219,7 +220,9 @@ module lgn_tbu_utlb
   logic [IDX_W-1:0] late_fill_index_q;
   logic [1:0] late_filter_q;
   held_t late_filter_held_q[2];
-  held_t evicted_q;
+  logic late_fill_replace_q;
+  held_t evicted_victim_q;
+  held_t evicted_replaced_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -249,18 +252,24 @@ module lgn_tbu_utlb
           filter_q[ch].xlate.kind, filter_q[ch].xlate.size, filter_q[ch].xlate.ppn
       );
     end
-    late_fill_index_q <= fill_index;
+    late_fill_index_q   <= fill_index;
+    late_fill_replace_q <= fill_replace_i.valid;
   end
 
   // The translation of AR and AW is read one cycle after the handshake, so that the upstream
   // address only reaches the compare. A fill of the handshake cycle may have written over the
-  // entry, whose old translation is kept for that cycle.
+  // entry, whose old translation is kept for that cycle. The victim and the entry named by the
+  // lookup are read apart, so that the late index from the miss buffer does not reach the copy
+  // through the buffer tree of the write enables.
   always_ff @(posedge clk_i) begin
     if (fill_valid_i) begin
-      evicted_q <= held_of(
-          entry_q[fill_index].xlate.kind,
-          entry_q[fill_index].xlate.size,
-          entry_q[fill_index].xlate.ppn
+      evicted_victim_q <= held_of(
+          entry_q[victim].xlate.kind, entry_q[victim].xlate.size, entry_q[victim].xlate.ppn
+      );
+      evicted_replaced_q <= held_of(
+          entry_q[replace_index].xlate.kind,
+          entry_q[replace_index].xlate.size,
+          entry_q[replace_index].xlate.ppn
       );
     end
   end
@@ -272,7 +281,7 @@ module lgn_tbu_utlb
       if (late_filter_q[ch]) begin
         late_held_o[ch] = late_filter_held_q[ch];
       end else if (late_fill_q && (late_fill_index_q == late_index_q[ch])) begin
-        late_held_o[ch] = evicted_q;
+        late_held_o[ch] = late_fill_replace_q ? evicted_replaced_q : evicted_victim_q;
       end else begin
         late_held_o[ch] = held_of(
           entry_q[late_index_q[ch]].xlate.kind,
@@ -367,7 +376,8 @@ module lgn_tbu_utlb
   // A fill whose lookup found an entry of its page writes that entry, so that a write's dirty
   // translation takes the place of the clean one. The index may be stale by now, which only
   // evicts another entry, as the overlap below still drops every other entry of the page.
-  assign fill_index = fill_replace_i.valid ? IDX_W'(fill_replace_i.index) : victim;
+  assign replace_index = IDX_W'(fill_replace_i.index);
+  assign fill_index = fill_replace_i.valid ? replace_index : victim;
 
   line_t fill_line;
   always_comb begin
