@@ -103,3 +103,18 @@ bind lgn_tbu lgn_tbu_late_chk #(
     .fill_slot         (u_utlb.fill_slot),
     .first_free        (u_utlb.first_free)
 );
+
+bind lgn_tbu_utlb lgn_tbu_utlb_chk #(
+    .UTLB_ENTRIES(UTLB_ENTRIES)
+) u_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .page_match      (page_match),
+    .fill_valid      (fill_valid_i),
+    .fill_write      (fill_access_i.write),
+    .fill_dirty      (fill_i.xlate.dirty),
+    .fill_replace    (fill_replace_i),
+    .target_valid    (valid_q[fill_index]),
+    .target_same_page(overlap[fill_index]),
+    .target_dirty    (entry_q[fill_index].xlate.dirty)
+);
