@@ -213,4 +213,34 @@ module lgn_tbu_utlb_formal
   a_covered_no_hit :
   assert property (@(posedge clk_i) !initialized || hit_watched == '0);
 
+  // No two valid entries that one lookup could both match, whatever entry a fill is told to
+  // overwrite: the same context and overlapping pages, or a bypass entry beside any other.
+  function automatic logic [VPN_W-1:0] low_pages(input logic [2:0] groups);
+    return VPN_W'({{9{groups[2]}}, {9{groups[1]}}, {9{groups[0]}}});
+  endfunction
+
+  logic [UTLB_ENTRIES-1:0][UTLB_ENTRIES-1:0] shared_page;
+  always_comb begin
+    for (int a = 0; a < UTLB_ENTRIES; a++) begin
+      for (int b = 0; b < UTLB_ENTRIES; b++) begin
+        logic [VPN_W-1:0] keep;
+        logic same_ctx;
+        keep = ~(low_pages(u_utlb.low_q[a]) | low_pages(u_utlb.low_q[b]));
+        same_ctx = 1'b0;
+        for (int s = 0; s < CTX_SLOTS; s++) begin
+          for (int t = 0; t < CTX_SLOTS; t++) begin
+            same_ctx |= u_utlb.slot_q[a][s] && u_utlb.slot_q[b][t] &&
+                (u_utlb.ctx_q[s] == u_utlb.ctx_q[t]);
+          end
+        end
+        shared_page[a][b] = (a != b) && u_utlb.valid_q[a] && u_utlb.valid_q[b] && same_ctx &&
+            (u_utlb.bypass_q[a] || u_utlb.bypass_q[b] ||
+             ((u_utlb.entry_q[a].vpn & keep) == (u_utlb.entry_q[b].vpn & keep)));
+      end
+    end
+  end
+
+  a_one_entry_a_page :
+  assert property (@(posedge clk_i) !initialized || shared_page == '0);
+
 endmodule
