@@ -1884,6 +1884,130 @@ module lgn_tbu_tb #(
     if (ctl.addr_pending) fail("pending address reported after hold");
   endtask
 
+  task automatic clear_utlb();
+    inval_t inval;
+    inval = '0;
+    inval.scope = INV_ALL;
+    send_inval(inval);
+  endtask
+
+  // a hit of the micro-TLB or a filter: one cycle, and no request
+  task automatic expect_hit(input string what, input bit write, input logic [2:0] prot,
+                            input logic [VPN_W-1:0] vpn);
+    int t;
+    int mark;
+    mark = requests_seen.size();
+    t = new_txn(write, 0, DID_S1, 0, vpn, 0, prot);
+    wait_drain(what);
+    check_latency(what, write, t, 1);
+    if (requests_seen.size() != mark) begin
+      fail($sformatf("%s: page %0h asked for its translation", what, vpn));
+    end
+  endtask
+
+  task automatic expect_miss(input string what, input bit write, input logic [2:0] prot,
+                             input logic [VPN_W-1:0] vpn);
+    int t;
+    int mark;
+    mark = requests_seen.size();
+    t = new_txn(write, 0, DID_S1, 0, vpn, 0, prot);
+    wait_drain(what);
+    if ((requests_seen.size() != mark + 1) || (requests_seen[mark].vpn != vpn) ||
+        (requests_seen[mark].access.write != write)) begin
+      fail($sformatf(
+           "%s: page %0h sent %0d requests, expected its own one",
+           what,
+           vpn,
+           requests_seen.size() - mark
+           ));
+    end
+  endtask
+
+  // A write to a page that a read filled finds a clean entry that it may not use, and its dirty
+  // fill takes that entry's place. With every entry in use, each written page keeps one entry and
+  // no other page loses its own. Two writes on entries apart leave no round-robin position at
+  // which an evicting fill would go unseen.
+  task automatic directed_utlb_overwrite();
+    logic [VPN_W-1:0] pages[$];
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b1;
+    clear_utlb();
+    for (int k = 0; k < int'(UTLB_ENTRIES); k++) begin
+      pages.push_back(52'hE_0001 + 52'(16 * k));
+      expect_miss("micro-TLB fill", 1'b0, 3'b000, pages[k]);
+    end
+    foreach (pages[k]) expect_hit("micro-TLB full", 1'b0, 3'b000, pages[k]);
+
+    expect_miss("write on a clean entry", 1'b1, 3'b000, pages[0]);
+    foreach (pages[k]) expect_hit("after the first dirty fill", 1'b0, 3'b000, pages[k]);
+    expect_miss("write on a clean entry", 1'b1, 3'b000, pages[2]);
+    foreach (pages[k]) expect_hit("after the second dirty fill", 1'b0, 3'b000, pages[k]);
+
+    // the AW filter holds the other written page each time, so these hit the dirty entries
+    expect_hit("write on its dirty entry", 1'b1, 3'b000, pages[0]);
+    expect_hit("write on its dirty entry", 1'b1, 3'b000, pages[2]);
+    expect_miss("write on a clean entry", 1'b1, 3'b000, pages[1]);
+    central_fixed = 1'b0;
+  endtask
+
+  // A page held twice, by the AR filter and by a micro-TLB entry that a write's fill rewrote, one
+  // of them seen privileged and the other not: a privileged read hits on the one that allows it.
+  task automatic directed_utlb_choice();
+    logic [VPN_W-1:0] entry_page;
+    logic [VPN_W-1:0] filter_page;
+    entry_page = 52'hE_1003;
+    filter_page = 52'hE_1013;
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    clear_utlb();
+
+    // the filter was loaded by a user read, the entry by a privileged write
+    expect_miss("user read", 1'b0, 3'b000, entry_page);
+    expect_miss("privileged write on a clean entry", 1'b1, 3'b001, entry_page);
+    expect_hit("privileged read beside a user filter", 1'b0, 3'b001, entry_page);
+
+    // the filter was loaded by a privileged read, the entry by a user write
+    expect_miss("privileged read", 1'b0, 3'b001, filter_page);
+    expect_miss("user write on a clean entry", 1'b1, 3'b000, filter_page);
+    expect_hit("privileged read on its filter", 1'b0, 3'b001, filter_page);
+    central_fixed = 1'b0;
+  endtask
+
+  // A read that hits the clean entry in the cycle that the write's dirty fill takes its place
+  // still goes downstream with its own page. The read follows the write by a growing number of
+  // cycles, so that one round meets the fill, and the AR filter holds another page, so that the
+  // read is served by the entry.
+  task automatic directed_utlb_overwrite_race();
+    ctl.pf_dist   = 0;
+    central_fixed = 1'b1;
+    for (int delay = 0; delay < 16; delay++) begin
+      logic [VPN_W-1:0] page;
+      logic [VPN_W-1:0] other_page;
+      int t_read;
+      int mark;
+      // a page of its own each round, as a write leaves its page dirty in the model
+      page = 52'hE_2005 + 52'(32 * delay);
+      other_page = page + 52'h10;
+      clear_utlb();
+      expect_miss("read before the race", 1'b0, 3'b000, page);
+      expect_miss("read before the race", 1'b0, 3'b000, other_page);
+      mark = requests_seen.size();
+      void'(new_txn(1'b1, 1, DID_S1, 0, page, 0, 3'b000));
+      repeat (delay) @(posedge clk);
+      t_read = new_txn(1'b0, 2, DID_S1, 0, page, 0, 3'b000);
+      wait_drain("read beside a dirty fill");
+      check_latency($sformatf("read %0d cycles after a write to its page", delay), 1'b0, t_read, 1);
+      if (requests_seen.size() != mark + 1) begin
+        fail($sformatf(
+             "read %0d cycles after a write: %0d requests, expected the write's own",
+             delay,
+             requests_seen.size() - mark
+             ));
+      end
+    end
+    central_fixed = 1'b0;
+  endtask
+
   // sequence
 
   initial begin
@@ -1923,6 +2047,9 @@ module lgn_tbu_tb #(
     directed_issue_stall(1'b1, 8);
     directed_hit_beside_ready();
     directed_table_lookups(8);
+    directed_utlb_overwrite();
+    directed_utlb_choice();
+    directed_utlb_overwrite_race();
     wait_drain("directed");
     if (xlate_events != accepted_count) begin
       fail($sformatf("%0d translation events for %0d transactions", xlate_events, accepted_count));
