@@ -17,22 +17,23 @@ module lgn_tbu_utlb_formal
     input logic    [1:0] fire_i,
 
     // fills
-    input logic              fill_valid_i,
-    input logic              fill_did_i,
-    input logic              fill_pid_i,
-    input logic              fill_page_i,
-    input logic              fill_page_2m_i,
-    input xlate_kind_e       fill_kind_i,
-    input logic              fill_vmid_i,
-    input logic              fill_asid_i,
-    input logic              fill_global_i,
-    input page_size_e        fill_size_i,
-    input page_size_e        fill_s1_size_i,
-    input perm_t             fill_perm_i,
-    input logic              fill_dirty_i,
-    input logic              fill_priv_seen_i,
-    input logic        [1:0] fill_filter_i,
-    input access_t           fill_access_i,
+    input logic                fill_valid_i,
+    input logic                fill_did_i,
+    input logic                fill_pid_i,
+    input logic                fill_page_i,
+    input logic                fill_page_2m_i,
+    input xlate_kind_e         fill_kind_i,
+    input logic                fill_vmid_i,
+    input logic                fill_asid_i,
+    input logic                fill_global_i,
+    input page_size_e          fill_size_i,
+    input page_size_e          fill_s1_size_i,
+    input perm_t               fill_perm_i,
+    input logic                fill_dirty_i,
+    input logic                fill_priv_seen_i,
+    input utlb_replace_t       fill_replace_i,
+    input logic          [1:0] fill_filter_i,
+    input access_t             fill_access_i,
 
     // invalidation markers
     input logic         inval_valid_i,
@@ -121,6 +122,8 @@ module lgn_tbu_utlb_formal
   lookup_t late_query[2];
   held_t late_held[2];
   logic [PPN_W-1:0] late_page[2];
+  utlb_replace_t late_replace[2];
+  utlb_replace_t table_replace;
   logic [1:0] new_page;
   lookup_t page_query[2];
   logic busy;
@@ -129,27 +132,30 @@ module lgn_tbu_utlb_formal
       .UTLB_ENTRIES(UTLB_ENTRIES),
       .CTX_SLOTS   (CTX_SLOTS)
   ) u_utlb (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .query_i       (query),
-      .hit_o         (hit),
-      .table_held_o  (table_held),
-      .channel_fire_i(fire_i),
-      .late_fire_o   (late_fire),
-      .late_hit_o    (late_hit),
-      .late_query_o  (late_query),
-      .late_held_o   (late_held),
-      .late_page_o   (late_page),
-      .fill_valid_i  (fill_valid_i),
-      .fill_i        (fill),
-      .fill_filter_i (fill_filter_i),
-      .fill_access_i (fill_access_i),
-      .inval_valid_i (inval_valid_i),
-      .inval_i       (inval),
-      .page_ahead_i  (page_ahead_i),
-      .new_page_o    (new_page),
-      .page_query_o  (page_query),
-      .busy_o        (busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .query_i        (query),
+      .hit_o          (hit),
+      .table_held_o   (table_held),
+      .channel_fire_i (fire_i),
+      .late_fire_o    (late_fire),
+      .late_hit_o     (late_hit),
+      .late_query_o   (late_query),
+      .late_held_o    (late_held),
+      .late_page_o    (late_page),
+      .late_replace_o (late_replace),
+      .table_replace_o(table_replace),
+      .fill_valid_i   (fill_valid_i),
+      .fill_i         (fill),
+      .fill_replace_i (fill_replace_i),
+      .fill_filter_i  (fill_filter_i),
+      .fill_access_i  (fill_access_i),
+      .inval_valid_i  (inval_valid_i),
+      .inval_i        (inval),
+      .page_ahead_i   (page_ahead_i),
+      .new_page_o     (new_page),
+      .page_query_o   (page_query),
+      .busy_o         (busy)
   );
 
   // the watched entry as it is written, and whether a marker has covered it
@@ -206,5 +212,35 @@ module lgn_tbu_utlb_formal
   // after the marker cycle no port hits the covered translation, in an entry or a filter
   a_covered_no_hit :
   assert property (@(posedge clk_i) !initialized || hit_watched == '0);
+
+  // No two valid entries that one lookup could both match, whatever entry a fill is told to
+  // overwrite: the same context and overlapping pages, or a bypass entry beside any other.
+  function automatic logic [VPN_W-1:0] low_pages(input logic [2:0] groups);
+    return VPN_W'({{9{groups[2]}}, {9{groups[1]}}, {9{groups[0]}}});
+  endfunction
+
+  logic [UTLB_ENTRIES-1:0][UTLB_ENTRIES-1:0] shared_page;
+  always_comb begin
+    for (int a = 0; a < UTLB_ENTRIES; a++) begin
+      for (int b = 0; b < UTLB_ENTRIES; b++) begin
+        logic [VPN_W-1:0] keep;
+        logic same_ctx;
+        keep = ~(low_pages(u_utlb.low_q[a]) | low_pages(u_utlb.low_q[b]));
+        same_ctx = 1'b0;
+        for (int s = 0; s < CTX_SLOTS; s++) begin
+          for (int t = 0; t < CTX_SLOTS; t++) begin
+            same_ctx |= u_utlb.slot_q[a][s] && u_utlb.slot_q[b][t] &&
+                (u_utlb.ctx_q[s] == u_utlb.ctx_q[t]);
+          end
+        end
+        shared_page[a][b] = (a != b) && u_utlb.valid_q[a] && u_utlb.valid_q[b] && same_ctx &&
+            (u_utlb.bypass_q[a] || u_utlb.bypass_q[b] ||
+             ((u_utlb.entry_q[a].vpn & keep) == (u_utlb.entry_q[b].vpn & keep)));
+      end
+    end
+  end
+
+  a_one_entry_a_page :
+  assert property (@(posedge clk_i) !initialized || shared_page == '0);
 
 endmodule
