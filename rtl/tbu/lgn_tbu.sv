@@ -113,6 +113,7 @@ module lgn_tbu
 
   logic [1:0] prefetch_valid_q;
   lookup_t prefetch_q[2];
+  // the prefetch that the table's lookup port takes, registered beside its query
   logic [1:0] prefetch_take;
   logic [1:0] new_page;
   lookup_t page_query[2];
@@ -131,15 +132,7 @@ module lgn_tbu
         lookup_of(1'b0, up.ar_addr[VA_W-1:PAGE_W], up.ar_user, up.ar_prot[2], up.ar_prot[0]);
     query[LP_AW] =
         lookup_of(1'b1, up.aw_addr[VA_W-1:PAGE_W], up.aw_user, up.aw_prot[2], up.aw_prot[0]);
-    prefetch_take = '0;
     query[LP_TBL] = port_query_q;
-    if (!table_lookup) begin
-      if (prefetch_valid_q[0]) begin
-        prefetch_take[0] = 1'b1;
-      end else if (prefetch_valid_q[1]) begin
-        prefetch_take[1] = 1'b1;
-      end
-    end
     // the miss buffer is matched by the registered lookup of AR and AW
     query_tag[LP_AR] = late_query[0].tag;
     query_tag[LP_AW] = late_query[1].tag;
@@ -300,13 +293,25 @@ module lgn_tbu
   // The table's lookup port takes the table's query, else the waiting prefetch of AR, else of AW.
   // The choice is made a cycle ahead from the next state of the same registers, so that no select
   // on the lookup grant lies ahead of the micro-TLB compare.
+  logic [1:0] prefetch_next;
+  assign prefetch_next[0] = !table_next_valid && prefetch_valid_d[0];
+  assign prefetch_next[1] = !table_next_valid && !prefetch_valid_d[0] && prefetch_valid_d[1];
+
   always_ff @(posedge clk_i) begin
-    if (table_next_valid || (prefetch_valid_d == '0)) begin
-      port_query_q <= table_next_query;
-    end else if (prefetch_valid_d[0]) begin
-      port_query_q <= prefetch_d[0];
+    if (!rst_ni) begin
+      prefetch_take <= '0;
     end else begin
+      prefetch_take <= prefetch_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prefetch_next[0]) begin
+      port_query_q <= prefetch_d[0];
+    end else if (prefetch_next[1]) begin
       port_query_q <= prefetch_d[1];
+    end else begin
+      port_query_q <= table_next_query;
     end
   end
 
