@@ -47,9 +47,10 @@ module lgn_tbu_epoch_formal
     input logic       w_drop_done_i,
     input logic [1:0] w_drop_index_i,
 
-    // one bound transaction to watch
+    // one bound transaction to watch, the one at the handshake when a read binds two
     input logic watch_i,
-    input logic watch_channel_i
+    input logic watch_channel_i,
+    input logic watch_fast_i
 );
 
   localparam int unsigned DEPTH = DS_OUTSTANDING;
@@ -358,28 +359,31 @@ module lgn_tbu_epoch_formal
   a_ev_capacity :
   assert property (@(posedge clk_i) !initialized || ev_bound_d[0] + ev_bound_d[1] <= CNT_W'(DEPTH));
 
-  // The entry each channel binds, and the bindings of the last cycle. An issue from the table
-  // binds when it is chosen, and reaches the address register then or from the issue stage.
+  // The entries each channel binds, and the bindings of the last cycle. An issue from the table
+  // binds when it is chosen, and reaches the address register then or from the issue stage. A
+  // hit at the handshake binds then too, so a read can bind two in one cycle.
   logic [1:0] bind_load;
   logic [IDX_W-1:0] load_index[2];
+  logic [IDX_W-1:0] table_index[2];
   logic [1:0] bind_q;
   logic [1:0] fast_q;
   logic [IDX_W-1:0] load_index_q[2];
+  logic [IDX_W-1:0] fast_index_q[2];
   logic [DEPTH-1:0] prior_q;
+  logic [1:0] watch_fast;
 
   assign bind_load = u_order.table_load | dn_fast;
 
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      load_index[ch] = new_index[ch];
-      if (!dn_fast[ch]) begin
-        load_index[ch] = '0;
-        for (int i = 0; i < DEPTH; i++) begin
-          if (u_order.issue_now[ch][i]) begin
-            load_index[ch] = load_index[ch] | IDX_W'(i);
-          end
+      table_index[ch] = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        if (u_order.issue_now[ch][i]) begin
+          table_index[ch] = table_index[ch] | IDX_W'(i);
         end
       end
+      watch_fast[ch] = dn_fast[ch] && (!u_order.table_load[ch] || watch_fast_i);
+      load_index[ch] = watch_fast[ch] ? new_index[ch] : table_index[ch];
     end
   end
 
@@ -389,11 +393,12 @@ module lgn_tbu_epoch_formal
       fast_q  <= '0;
       prior_q <= '0;
     end else begin
-      bind_q  <= bind_load;
+      bind_q  <= u_order.table_load;
       fast_q  <= dn_fast;
       prior_q <= u_order.issued & ~u_order.free_now;
     end
-    load_index_q <= load_index;
+    load_index_q <= table_index;
+    fast_index_q <= new_index;
   end
 
   // the entry in each channel's issue stage, bound and not yet loaded
@@ -403,7 +408,7 @@ module lgn_tbu_epoch_formal
     for (int ch = 0; ch < 2; ch++) begin
       stage_index[ch] = '0;
       for (int i = 0; i < DEPTH; i++) begin
-        if (u_order.stage_entry_q[ch][i]) begin
+        if (u_order.stage_entry[ch][i]) begin
           stage_index[ch] = stage_index[ch] | IDX_W'(i);
         end
       end
@@ -414,10 +419,13 @@ module lgn_tbu_epoch_formal
   // the entry each channel loads into its address register, from the stage or as it binds
   logic [IDX_W-1:0] dn_index[2];
   logic [IDX_W-1:0] dn_index_q[2];
+  logic [1:0] direct;
   logic [1:0] direct_q;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
-      dn_index[ch] = u_order.stage_valid_q[ch] ? stage_index[ch] : load_index[ch];
+      direct[ch] = dn_fast[ch] || !u_order.stage_valid[ch];
+      dn_index[ch] = dn_fast[ch] ? new_index[ch] :
+          (u_order.stage_valid[ch] ? stage_index[ch] : table_index[ch]);
     end
   end
 
@@ -425,17 +433,17 @@ module lgn_tbu_epoch_formal
     if (!rst_ni) begin
       direct_q <= '0;
     end else begin
-      direct_q <= dn_load & ~u_order.stage_valid_q;
+      direct_q <= dn_load & direct;
     end
     dn_index_q <= dn_index;
   end
 
-  // ID of each binding: of the handshake, or of the chosen table entry
+  // ID of the watched binding: of the handshake, or of the chosen table entry
   logic [1:0] bind_id;
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       bind_id[ch] = new_id_i[ch];
-      if (!dn_fast[ch]) begin
+      if (!watch_fast[ch]) begin
         bind_id[ch] = u_order.ax_view[load_index[ch]].attr.id[0];
       end
     end
@@ -470,7 +478,7 @@ module lgn_tbu_epoch_formal
         watch_ahead <= bound[{watch_channel_i, bind_id[watch_channel_i]}] +
             CNT_W'(load_q[watch_channel_i] && (load_id_q[watch_channel_i] ==
             bind_id[watch_channel_i])) +
-            CNT_W'(u_order.stage_valid_q[watch_channel_i] &&
+            CNT_W'(u_order.stage_valid[watch_channel_i] &&
             (stage_id[watch_channel_i] == bind_id[watch_channel_i])) -
             CNT_W'(done[watch_channel_i] && (done_id[watch_channel_i] == bind_id[watch_channel_i]));
       end
@@ -525,7 +533,7 @@ module lgn_tbu_epoch_formal
   always_comb begin
     inv_entries = (u_order.staged_q == u_order.late_q) && (fire_q == u_order.late_q) &&
         ((u_order.late_fast_q & ~u_order.late_q) == '0) && (fast_q == u_order.late_fast_q) &&
-        ((fast_q & ~bind_q) == '0) && ((fast_q & ~load_q) == '0) &&
+        ((fast_q & ~load_q) == '0) && ((fast_q & ~direct_q) == '0) &&
         ((u_order.lookup_grant & (u_order.lookup_grant - 1'b1)) == '0) &&
         (!(u_order.late_q[0] && u_order.late_q[1]) ||
          u_order.staged_index_q[0] != u_order.staged_index_q[1]);
@@ -608,51 +616,59 @@ module lgn_tbu_epoch_formal
 
   // Bound entries: their older entries were bound before them, and the only ones bound in the
   // last cycle are the loads of that cycle.
+  logic [9:0] inv_bound_clause;
   logic inv_bound;
+  assign inv_bound = &inv_bound_clause;
   always_comb begin
-    inv_bound = 1'b1;
+    inv_bound_clause = '1;
     for (int i = 0; i < DEPTH; i++) begin
       logic loaded;
       loaded = 1'b0;
       for (int ch = 0; ch < 2; ch++) begin
-        loaded = loaded || (bind_q[ch] && load_index_q[ch] == IDX_W'(i));
+        loaded = loaded || (bind_q[ch] && load_index_q[ch] == IDX_W'(i)) ||
+            (fast_q[ch] && fast_index_q[ch] == IDX_W'(i));
       end
       if (prior_q[i] && !issued[i]) begin
-        inv_bound = 1'b0;
+        inv_bound_clause[0] = 1'b0;
       end
       if ((issued[i] || loaded) && (prior_q[i] == loaded)) begin
-        inv_bound = 1'b0;
+        inv_bound_clause[1] = 1'b0;
       end
       if (issued[i] && ((depend[i] & ~(issued & prior_q)) != '0)) begin
-        inv_bound = 1'b0;
+        inv_bound_clause[2] = 1'b0;
       end
       if (fast_late[i] && entry_epoch[i] != u_order.late_epoch_q) begin
-        inv_bound = 1'b0;
+        inv_bound_clause[3] = 1'b0;
       end
     end
     for (int ch = 0; ch < 2; ch++) begin
-      if (bind_q[ch] && (write[load_index_q[ch]] != ch[0] ||
-                         fast_late[load_index_q[ch]] != fast_q[ch])) begin
-        inv_bound = 1'b0;
+      if (bind_q[ch] && (write[load_index_q[ch]] != ch[0] || fast_late[load_index_q[ch]])) begin
+        inv_bound_clause[4] = 1'b0;
+      end
+      if (fast_q[ch] && (write[fast_index_q[ch]] != ch[0] || !fast_late[fast_index_q[ch]] ||
+                         fast_index_q[ch] != u_order.staged_index_q[ch])) begin
+        inv_bound_clause[5] = 1'b0;
       end
       if (load_q[ch] && (!issued[dn_index_q[ch]] || write[dn_index_q[ch]] != ch[0] ||
                          entry_id[dn_index_q[ch]] != load_id_q[ch])) begin
-        inv_bound = 1'b0;
+        inv_bound_clause[6] = 1'b0;
       end
-      if (direct_q[ch] && !(load_q[ch] && bind_q[ch] && dn_index_q[ch] == load_index_q[ch])) begin
-        inv_bound = 1'b0;
+      if (direct_q[ch] && !(load_q[ch] && (fast_q[ch] ? (dn_index_q[ch] == fast_index_q[ch]) :
+                                           (bind_q[ch] && dn_index_q[ch] == load_index_q[ch]))))
+      begin
+        inv_bound_clause[7] = 1'b0;
       end
-      if (bind_q[ch] && !direct_q[ch] && !(u_order.stage_valid_q[ch] &&
-                                          stage_index[ch] == load_index_q[ch])) begin
-        inv_bound = 1'b0;
+      if (bind_q[ch] && !(direct_q[ch] && !fast_q[ch]) &&
+          !(u_order.stage_valid[ch] && stage_index[ch] == load_index_q[ch])) begin
+        inv_bound_clause[8] = 1'b0;
       end
       for (int id = 0; id < 2; id++) begin
         logic [CNT_W-1:0] bound_entries;
         bound_entries = ones(issued & (ch[0] ? write : ~write) & (id[0] ? entry_id : ~entry_id));
         if (bound[2*ch+id] > CNT_W'(DEPTH) ||
             bound[2*ch+id] + CNT_W'(load_q[ch] && load_id_q[ch] == id[0]) +
-            CNT_W'(u_order.stage_valid_q[ch] && stage_id[ch] == id[0]) != bound_entries) begin
-          inv_bound = 1'b0;
+            CNT_W'(u_order.stage_valid[ch] && stage_id[ch] == id[0]) != bound_entries) begin
+          inv_bound_clause[9] = 1'b0;
         end
       end
     end
@@ -664,7 +680,7 @@ module lgn_tbu_epoch_formal
   always_comb begin
     inv_count = (ev_current == epoch_q) &&
         (u_order.late_q == '0 || current_q == u_order.late_epoch_q);
-    table_loads_q = bind_q & ~fast_q;
+    table_loads_q = bind_q;
     for (int e = 0; e < 2; e++) begin
       logic [DEPTH-1:0] in_epoch;
       logic [DEPTH-1:0] loaded_in_epoch;
@@ -727,20 +743,25 @@ module lgn_tbu_epoch_formal
       write[watch_index] == watch_channel && entry_id[watch_index] == watch_id &&
       entry_epoch[watch_index] == watch_epoch && watch_older == watch_ahead);
 
-  // The issue stage holds one issued entry of its channel, the newest issued one of its ID, and
-  // never beside an entry loaded at its handshake.
+  // The issue stage holds one issued entry of its channel, the newest issued one of its ID. A
+  // write is never staged beside one loaded at its handshake, and a read only beside one of
+  // another ID. The hold of the readies is set only behind a staged entry.
   logic inv_stage;
   always_comb begin
     inv_stage = 1'b1;
     for (int ch = 0; ch < 2; ch++) begin
-      if (((u_order.stage_entry_q[ch] & (u_order.stage_entry_q[ch] - 1'b1)) != '0) ||
-          (u_order.stage_valid_q[ch] != (u_order.stage_entry_q[ch] != '0)) ||
-          (u_order.stage_valid_q[ch] && u_order.late_fast_q[ch])) begin
+      if (((u_order.stage_entry[ch] & (u_order.stage_entry[ch] - 1'b1)) != '0) ||
+          (u_order.stage_valid[ch] != (u_order.stage_entry[ch] != '0)) ||
+          (ch[0] && u_order.stage_valid[ch] && u_order.late_fast_q[ch]) ||
+          (u_order.accept_hold[ch] && !u_order.stage_valid[ch])) begin
         inv_stage = 1'b0;
       end
       for (int i = 0; i < DEPTH; i++) begin
-        if (u_order.stage_entry_q[ch][i]) begin
+        if (u_order.stage_entry[ch][i]) begin
           if (!valid[i] || write[i] != ch[0] || state[i] != 3'd3) begin
+            inv_stage = 1'b0;
+          end
+          if (u_order.late_fast_q[ch] && entry_id[i] == entry_id[u_order.staged_index_q[ch]]) begin
             inv_stage = 1'b0;
           end
           for (int j = 0; j < DEPTH; j++) begin
@@ -833,7 +854,8 @@ module lgn_tbu_epoch_formal
       bound_stamp[ch] = 1'b0;
       for (int i = 0; i < DEPTH; i++) begin
         if (u_order.issue_now[ch][i]) begin
-          bound_stamp[ch] |= u_order.ready_any[ch] ? u_order.held_q[i].ppn[0] : held_stamped.ppn[0];
+          bound_stamp[ch] |= u_order.u_issue.ready_any[ch] ? u_order.held_q[i].ppn[0] :
+              held_stamped.ppn[0];
         end
       end
     end

@@ -26,7 +26,7 @@ reach: smtbmc yices
 [script]
 counter: read_slang --top lgn_tbu_order_epoch_formal lgn_pkg.sv lgn_tbu_order_epoch.sv lgn_tbu_order_epoch_formal.sv
 counter: prep -top lgn_tbu_order_epoch_formal
-~counter: read_slang --top lgn_tbu_epoch_formal lgn_pkg.sv lgn_tbu_pkg.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_slot_env.sv lgn_tbu_epoch_formal.sv
+~counter: read_slang --top lgn_tbu_epoch_formal lgn_pkg.sv lgn_tbu_pkg.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_issue.sv lgn_tbu_order.sv lgn_tbu_slot_env.sv lgn_tbu_epoch_formal.sv
 ~counter: prep -top lgn_tbu_epoch_formal
 events: chformal -assert -remove c:* c:a_ev_* c:a_inv_* %u %d
 prev_empty: chformal -assert -remove c:* c:a_prev_epoch_empty c:a_inv_* %u %d
@@ -43,6 +43,7 @@ opt -full
 ../../rtl/tbu/lgn_tbu_pkg.sv
 ../../rtl/common/lgn_rr_arb.sv
 ../../rtl/tbu/lgn_tbu_order_epoch.sv
+../../rtl/tbu/lgn_tbu_issue.sv
 ../../rtl/tbu/lgn_tbu_order.sv
 ../common/lgn_tbu_slot_env.sv
 lgn_tbu_epoch_formal.sv

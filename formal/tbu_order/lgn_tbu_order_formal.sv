@@ -1063,16 +1063,20 @@ module lgn_tbu_order_formal
       ((u_downstream.valid_q & ~dn_reg_found) == '0));
 
   // The issue stage holds one issued entry of its channel, the newest issued one of its ID (of
-  // the channel for writes), and never beside an entry loaded at its handshake.
-  logic [2:0] inv_stage;
+  // the channel for writes). A write is never staged beside one loaded at its handshake, and a
+  // read only beside one of another ID. The hold of the readies is set only behind a staged entry.
+  logic [3:0] inv_stage;
   always_comb begin
     inv_stage = '1;
     for (int ch = 0; ch < 2; ch++) begin
-      inv_stage[0] &= ((u_order.stage_entry_q[ch] & (u_order.stage_entry_q[ch] - 1'b1)) == '0) &&
-          (u_order.stage_valid_q[ch] == (u_order.stage_entry_q[ch] != '0)) &&
-          !(u_order.stage_valid_q[ch] && u_order.late_fast_q[ch]);
+      inv_stage[0] &= ((u_order.stage_entry[ch] & (u_order.stage_entry[ch] - 1'b1)) == '0) &&
+          (u_order.stage_valid[ch] == (u_order.stage_entry[ch] != '0)) &&
+          !(ch[0] && u_order.stage_valid[ch] && u_order.late_fast_q[ch]) &&
+          (!u_order.accept_hold[ch] || u_order.stage_valid[ch]);
       for (int i = 0; i < DEPTH; i++) begin
-        if (u_order.stage_entry_q[ch][i]) begin
+        if (u_order.stage_entry[ch][i]) begin
+          inv_stage[3] &= !u_order.late_fast_q[ch] ||
+              (tbl_id[i] != tbl_id[u_order.staged_index_q[ch]]);
           inv_stage[1] &= tbl_valid[i] && (tbl_write[i] == ch[0]) &&
               (tbl_state[i] == ST_ISSUED) && !tbl_staged[i];
           for (int j = 0; j < DEPTH; j++) begin
@@ -1086,6 +1090,47 @@ module lgn_tbu_order_formal
 
   i_stage :
   assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_stage));
+
+  // A staged entry yields when a handshake of its channel takes the cycle in which it would have
+  // been loaded. It then takes the register in the next cycle, or later only while the register
+  // is full, and its channel accepts no address until then.
+  logic [1:0] yield_wait;
+  logic [DEPTH-1:0] yield_entry[2];
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (!rst_ni) begin
+        yield_wait[ch] <= 1'b0;
+      end else begin
+        yield_wait[ch] <= (u_order.stage_valid[ch] && dn_room[ch] && new_fire[ch]) ||
+            (yield_wait[ch] && !dn_room[ch]);
+      end
+      if (u_order.stage_valid[ch] && dn_room[ch] && new_fire[ch]) begin
+        yield_entry[ch] <= u_order.stage_entry[ch];
+      end
+    end
+  end
+
+  logic [1:0] yield_bound_ok;
+  logic [1:0] yield_ready_ok;
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      yield_bound_ok[ch] = !yield_wait[ch] ||
+          (u_order.stage_valid[ch] && (u_order.stage_entry[ch] == yield_entry[ch]) &&
+           (!dn_room[ch] || (dn_load[ch] && !dn_fast[ch])));
+      yield_ready_ok[ch] = !yield_wait[ch] || !accept_room[ch];
+    end
+  end
+
+  a_yield_bound :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&yield_bound_ok));
+
+  a_yield_ready :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&yield_ready_ok));
+
+  // the hold of the readies is the watched wait
+  i_yield :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (yield_wait == u_order.accept_hold));
 
   // Page-request hint. The watched read and write expect the hint of the last answer that their
   // entry took as owner of its miss-buffer slot, and a page-request answer terminates like a
@@ -1242,6 +1287,13 @@ module lgn_tbu_order_formal
 
   c_wr_hint_behind :
   cover property (@(posedge clk_i) wr_done_behind && wr_err_take && wr_err_hint);
+
+  // a hit passes a staged read, and a yielded entry takes the register
+  c_hit_past_stage :
+  cover property (@(posedge clk_i) initialized && rst_ni && dn_fast[0] && u_order.stage_valid[0]);
+
+  c_yield_taken :
+  cover property (@(posedge clk_i) initialized && rst_ni && yield_wait[0] && dn_room[0]);
 
   c_aw_behind :
   cover property (@(posedge clk_i) initialized && rst_ni && dn_aw_fire && dn.aw_addr[1] &&

@@ -8,6 +8,7 @@ b_order
 w_once
 aw_order
 hint
+yield
 cover
 
 [options]
@@ -22,7 +23,7 @@ cover: depth 12
 cover: smtbmc yices
 
 [script]
-read_slang --top lgn_tbu_order_formal lgn_pkg.sv lgn_axi_if.sv lgn_tbu_pkg.sv lgn_fifo.sv lgn_skid.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_order.sv lgn_tbu_downstream.sv lgn_tbu_error_resp.sv lgn_tbu_slot_env.sv lgn_tbu_order_formal.sv
+read_slang --top lgn_tbu_order_formal lgn_pkg.sv lgn_axi_if.sv lgn_tbu_pkg.sv lgn_fifo.sv lgn_skid.sv lgn_rr_arb.sv lgn_tbu_order_epoch.sv lgn_tbu_issue.sv lgn_tbu_order.sv lgn_tbu_downstream.sv lgn_tbu_error_resp.sv lgn_tbu_slot_env.sv lgn_tbu_order_formal.sv
 prep -top lgn_tbu_order_formal
 ids: chformal -assert -remove c:* c:a_two_ids %d
 ids: chformal -assume -remove c:m_two_ids
@@ -34,6 +35,7 @@ b_order: chformal -assert -remove c:* c:a_b_order c:i_* %u %d
 w_once: chformal -assert -remove c:* c:a_dn_wr_once c:i_* %u %d
 aw_order: chformal -assert -remove c:* c:a_aw_order c:i_* %u %d
 hint: chformal -assert -remove c:* c:a_r_hint* c:a_b_hint* c:h_hint c:i_* %u %u %u %d
+yield: chformal -assert -remove c:* c:a_yield* c:i_* %u %d
 flatten
 memory_map
 setundef -zero -init
@@ -47,6 +49,7 @@ opt -full
 ../../rtl/common/lgn_skid.sv
 ../../rtl/common/lgn_rr_arb.sv
 ../../rtl/tbu/lgn_tbu_order_epoch.sv
+../../rtl/tbu/lgn_tbu_issue.sv
 ../../rtl/tbu/lgn_tbu_order.sv
 ../../rtl/tbu/lgn_tbu_downstream.sv
 ../../rtl/tbu/lgn_tbu_error_resp.sv

@@ -51,7 +51,7 @@ bind lgn_tbu lgn_tbu_formal_chk #(
     .late_entry      (u_order.staged_entry_q),
     .late_fast       (u_order.late_fast_q),
     .late_epoch      (u_order.late_epoch_q),
-    .dn_load         (u_order.table_load | u_order.fast_load),
+    .table_load      (u_order.table_load),
     .dn_fast         (dn_fast),
     .dn_r_last       (r_last),
     .dn_r_id         (r_id),

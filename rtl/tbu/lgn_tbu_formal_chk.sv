@@ -67,7 +67,7 @@ module lgn_tbu_formal_chk
     input logic [  TBL_DEPTH-1:0]                late_entry   [2],
     input logic [            1:0]                late_fast,
     input logic                                  late_epoch,
-    input logic [            1:0]                dn_load,
+    input logic [            1:0]                table_load,
     input logic [            1:0]                dn_fast,
     input logic                                  dn_r_last,
     input logic [       ID_W-1:0]                dn_r_id,
@@ -459,7 +459,8 @@ module lgn_tbu_formal_chk
       prev_epoch_empty |-> (before_flip & dispatched) == '0)
   else $error("lgn_tbu: previous epoch reported empty with a transaction bound before the flip");
 
-  // table order and epoch count invariants: the entry each channel loads, and the entries
+  // table order and epoch count invariants: the entries each channel binds, from the table and
+  // at the handshake (both on AR in one cycle when a hit passes the issue stage), and the entries
   // bound before the last cycle
   localparam logic [2:0] STATE_LOOKUP = 3'd0;
   localparam logic [2:0] STATE_WAIT = 3'd1;
@@ -467,6 +468,7 @@ module lgn_tbu_formal_chk
 
   logic [TBL_IDX_W-1:0] load_index[2];
   logic [TBL_IDX_W-1:0] load_index_q[2];
+  logic [TBL_IDX_W-1:0] fast_index_q[2];
   logic [1:0] load_q;
   logic [1:0] fast_q;
   logic [1:0] fire_q;
@@ -478,13 +480,10 @@ module lgn_tbu_formal_chk
       table_id[i] = table_ax[i].attr.id;
     end
     for (int ch = 0; ch < 2; ch++) begin
-      load_index[ch] = new_index[ch];
-      if (!dn_fast[ch]) begin
-        load_index[ch] = '0;
-        for (int i = 0; i < TBL_DEPTH; i++) begin
-          if (issue_now[ch][i]) begin
-            load_index[ch] = load_index[ch] | TBL_IDX_W'(i);
-          end
+      load_index[ch] = '0;
+      for (int i = 0; i < TBL_DEPTH; i++) begin
+        if (issue_now[ch][i]) begin
+          load_index[ch] = load_index[ch] | TBL_IDX_W'(i);
         end
       end
     end
@@ -505,7 +504,7 @@ module lgn_tbu_formal_chk
         bound_count[1][id] <= 0;
       end
     end else begin
-      load_q  <= dn_load;
+      load_q  <= table_load;
       fast_q  <= dn_fast;
       fire_q  <= {up_aw_fire, up_ar_fire};
       prior_q <= dispatched & ~table_free;
@@ -514,11 +513,13 @@ module lgn_tbu_formal_chk
           logic done;
           done = (ch == 0) ? (dn_r_last && (dn_r_id == ID_W'(id))) : (dn_b && (dn_b_id == ID_W'(id)));
           bound_count[ch][id] <= bound_count[ch][id] +
-              int'(load_q[ch] && (table_id[load_index_q[ch]] == ID_W'(id))) - int'(done);
+              int'(load_q[ch] && (table_id[load_index_q[ch]] == ID_W'(id))) +
+              int'(fast_q[ch] && (table_id[fast_index_q[ch]] == ID_W'(id))) - int'(done);
         end
       end
     end
     load_index_q <= load_index;
+    fast_index_q <= new_index;
   end
 
   // a completion comes only for a transaction of its channel and ID bound two or more cycles before
@@ -531,7 +532,7 @@ module lgn_tbu_formal_chk
   logic inv_entries;
   always_comb begin
     inv_entries = (staged == late_pending) && ((late_fast & ~late_pending) == '0) &&
-        (fast_q == late_fast) && ((fast_q & ~load_q) == '0) && (fire_q == late_pending) &&
+        (fast_q == late_fast) && (fire_q == late_pending) &&
         $onehot0(lookup_grant) &&
         (!(late_pending[0] && late_pending[1]) || late_index[0] != late_index[1]);
     for (int ch = 0; ch < 2; ch++) begin
@@ -612,7 +613,8 @@ module lgn_tbu_formal_chk
       loaded = 1'b0;
       same   = 0;
       for (int ch = 0; ch < 2; ch++) begin
-        loaded = loaded || (load_q[ch] && load_index_q[ch] == TBL_IDX_W'(i));
+        loaded = loaded || (load_q[ch] && load_index_q[ch] == TBL_IDX_W'(i)) ||
+            (fast_q[ch] && fast_index_q[ch] == TBL_IDX_W'(i));
       end
       if ((prior_q[i] && !dispatched[i]) || ((dispatched[i] || loaded) && (prior_q[i] == loaded)) ||
           (dispatched[i] && ((table_depend[i] & ~(dispatched & prior_q)) != '0)) ||
@@ -626,15 +628,18 @@ module lgn_tbu_formal_chk
         end
         for (int ch = 0; ch < 2; ch++) begin
           if (table_write[i] == ch[0] && same != bound_count[ch][table_id[i]] +
-              int'(load_q[ch] && table_id[load_index_q[ch]] == table_id[i])) begin
+              int'(load_q[ch] && table_id[load_index_q[ch]] == table_id[i]) +
+              int'(fast_q[ch] && table_id[fast_index_q[ch]] == table_id[i])) begin
             inv_bound = 1'b0;
           end
         end
       end
     end
     for (int ch = 0; ch < 2; ch++) begin
-      if (load_q[ch] && (table_write[load_index_q[ch]] != ch[0] ||
-                         fast_late[load_index_q[ch]] != fast_q[ch])) begin
+      if ((load_q[ch] && (table_write[load_index_q[ch]] != ch[0] ||
+                          fast_late[load_index_q[ch]])) ||
+          (fast_q[ch] && (table_write[fast_index_q[ch]] != ch[0] ||
+                          !fast_late[fast_index_q[ch]] || (fast_index_q[ch] != late_index[ch])))) begin
         inv_bound = 1'b0;
       end
     end
@@ -659,7 +664,7 @@ module lgn_tbu_formal_chk
         in_epoch += int'(dispatched[i] && table_epoch[i] == e[0]);
       end
       for (int ch = 0; ch < 2; ch++) begin
-        loaded_in_epoch += int'(load_q[ch] && !fast_q[ch] && dispatched[load_index_q[ch]] &&
+        loaded_in_epoch += int'(load_q[ch] && dispatched[load_index_q[ch]] &&
                                 table_epoch[load_index_q[ch]] == e[0]);
       end
       late_count = (late_epoch == e[0]) ? int'(late_fast[0]) + int'(late_fast[1]) : 0;

@@ -35,6 +35,8 @@ module lgn_tbu_late_chk
     input logic [                  1:0]      stage_valid,
     input logic [        TBL_DEPTH-1:0]      stage_entry     [2],
     input logic [                  1:0]      owner_bypass,
+    input logic [                  1:0]      new_fire,
+    input logic [                  1:0]      new_ready,
     input logic [                  1:0]      dn_room,
     input logic [                  1:0]      dn_load,
     input logic [                  1:0]      dn_fast,
@@ -141,6 +143,8 @@ module lgn_tbu_late_chk
     end
   end
 
+  logic [1:0] yield_taken;
+
   for (genvar ch = 0; ch < 2; ch++) begin : g_stage
     assert property ($onehot0(stage_entry[ch]) && (stage_valid[ch] == (stage_entry[ch] != '0)))
     else $error("issue stage of channel %0d holds no single entry", ch);
@@ -171,20 +175,63 @@ module lgn_tbu_late_chk
     logic stage_held_q;
     logic [TBL_DEPTH-1:0] stage_entry_q;
     always_ff @(posedge clk_i) begin
-      stage_held_q  <= stage_valid[ch] && !dn_room[ch];
+      stage_held_q  <= stage_valid[ch] && (!dn_room[ch] || new_fire[ch]);
       stage_entry_q <= stage_entry[ch];
     end
 
     assert property (stage_held_q |-> stage_valid[ch] && (stage_entry[ch] == stage_entry_q))
-    else $error("issue stage of channel %0d lost its entry while the port stalled", ch);
+    else $error("issue stage of channel %0d lost its entry before it was loaded", ch);
 
-    assert property (stage_valid[ch] && dn_room[ch] |-> dn_load[ch] && !dn_fast[ch] &&
-                     !owner_bypass[ch])
+    assert property (stage_valid[ch] && dn_room[ch] && !new_fire[ch] |-> dn_load[ch] &&
+                     !dn_fast[ch] && !owner_bypass[ch])
     else $error("channel %0d did not load the entry of its issue stage", ch);
 
-    assert property (dn_fast[ch] || owner_bypass[ch] |-> !stage_valid[ch] && dn_room[ch])
-    else $error("channel %0d passed its issue stage", ch);
+    // the staged entry gives the register to a handshake of its channel
+    assert property (stage_valid[ch] && new_fire[ch] |-> !dn_load[ch] || dn_fast[ch])
+    else $error("channel %0d loaded its issue stage in a cycle with a handshake", ch);
+
+    assert property (owner_bypass[ch] |-> !stage_valid[ch] && dn_room[ch] && !new_fire[ch])
+    else $error("channel %0d passed its issue stage with an answer", ch);
+
+    // a hit passes a staged read, never a staged write
+    assert property (dn_fast[ch] |-> dn_room[ch] && new_fire[ch] && !(ch[0] && stage_valid[ch]))
+    else $error("channel %0d loaded a hit past a staged write or without room", ch);
+
+    // A staged entry yields when a handshake takes the cycle in which it would have been loaded.
+    // After a yield the entry takes the register in the next cycle, or later only while the
+    // register is full, and the channel accepts no address until then.
+    logic yield_wait_q;
+    logic [TBL_DEPTH-1:0] yield_entry_q;
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        yield_wait_q <= 1'b0;
+      end else begin
+        yield_wait_q <= (stage_valid[ch] && dn_room[ch] && new_fire[ch]) ||
+            (yield_wait_q && !dn_room[ch]);
+      end
+      if (stage_valid[ch] && dn_room[ch] && new_fire[ch]) begin
+        yield_entry_q <= stage_entry[ch];
+      end
+    end
+
+    a_yield_bound :
+    assert property (yield_wait_q |-> stage_valid[ch] && (stage_entry[ch] == yield_entry_q) &&
+                     (!dn_room[ch] || (dn_load[ch] && !dn_fast[ch])))
+    else $error("channel %0d: a yielded staged entry was not loaded within its bound", ch);
+
+    a_yield_ready :
+    assert property (yield_wait_q |-> !new_ready[ch])
+    else $error("channel %0d accepted an address while a yielded entry waited", ch);
+
+    assign yield_taken[ch] = yield_wait_q && dn_room[ch];
   end
+
+  // a hit passes a staged read, and a staged entry yields and then takes the register
+  cp_hit_past_stage :
+  cover property (dn_fast[0] && stage_valid[0]);
+
+  cp_stage_yield_taken :
+  cover property (yield_taken != '0);
 
   // a miss of the table port is queued in the miss buffer before its request is sent
   logic table_alloc_q;

@@ -131,9 +131,13 @@ module lgn_tbu_order
   logic one_free_turn_q;
   logic prev_empty_q;
 
-  // issue stage: the registered choice from the table, one-hot, per channel
-  logic [1:0] stage_valid_q;
-  vec_t stage_entry_q[2];
+  // the issue stage, and the hold of the readies behind an entry that yielded there
+  logic [1:0] stage_valid;
+  vec_t stage_entry[2];
+  logic [1:0] accept_hold;
+  // a staged read is found by its entry bit
+  logic unused_ar_staged;
+  assign unused_ar_staged = stage_valid[0];
 
   vec_t issued;
   // loaded downstream at its handshake, still new until its registered lookup next cycle
@@ -162,7 +166,7 @@ module lgn_tbu_order
   assign term_o = term;
 
   // write data follows only an address that has left the issue stage
-  assign sent_o = issued & ~stage_entry_q[0] & ~stage_entry_q[1];
+  assign sent_o = issued & ~stage_entry[0] & ~stage_entry[1];
 
   // eligible once same-ID predecessors are issued, and for a write every older write has passed
   always_comb begin
@@ -192,7 +196,8 @@ module lgn_tbu_order
   end
   assign free_any = |free;
   assign free_two = free_any && (new_index_o[0] != new_index_o[1]);
-  assign accept_room_o = {2{free_any}} & ({2{free_two}} | {one_free_turn_q, !one_free_turn_q});
+  assign accept_room_o = {2{free_any}} & ({2{free_two}} | {one_free_turn_q, !one_free_turn_q}) &
+      ~accept_hold;
 
   // answer for the waiting entries
   logic answer;
@@ -227,22 +232,12 @@ module lgn_tbu_order
     end
   end
 
-  // Downstream issue: ready entries first, then the owner of this cycle's answer, then a hit at
-  // the handshake. Only the owner issues straight from the answer, because its entry is named by
-  // the miss buffer, and other users of the answer issue from the ready state.
-  // The choice from the table is registered in the issue stage, and the address fields are read by
-  // the registered grant one cycle later. An owner that meets an empty stage and no ready entry
-  // bypasses it, so that a main-TLB hit gains no cycle.
-  logic [1:0] stage_room;
-  logic [1:0] stage_load;
-  logic [1:0] owner_bypass;
+  // Entries that may issue, per channel: ready entries, and the owner of this cycle's answer,
+  // which issues straight from it because its entry is named by the miss buffer. Other users of
+  // the answer issue from the ready state.
   vec_t candidate[2];
-  vec_t ready_chosen[2];
   vec_t owner_direct[2];
-  logic [TBL_IDX_W-1:0] unused_chosen_index[2];
-  logic [1:0] ready_any;
-  logic [1:0] owner_any;
-  logic [1:0] candidate_any;
+  vec_t issue_now[2];
   logic [1:0] table_load;
   logic [1:0] fast_load;
   vec_t same_id[2];
@@ -259,31 +254,15 @@ module lgn_tbu_order
         owner_direct[ch][i] = valid_q[i] && (write_q[i] == ch[0]) && eligible[i] &&
             answer_wait[i] && owner_q[i] && (rsp_status_i == TBU_OK);
       end
-      owner_any[ch] = |owner_direct[ch];
-      candidate_any[ch] = ready_any[ch] || owner_any[ch];
     end
-  end
-
-  assign stage_room = ~stage_valid_q | dn_room_i;
-
-  for (genvar ch = 0; ch < 2; ch++) begin : g_issue_arb
-    lgn_rr_arb #(
-        .N(TBL_DEPTH)
-    ) u_issue_arb (
-        .clk_i,
-        .rst_ni,
-        .request_i    (candidate[ch]),
-        .advance_i    (stage_room[ch]),
-        .grant_o      (ready_chosen[ch]),
-        .grant_index_o(unused_chosen_index[ch]),
-        .grant_valid_o(ready_any[ch])
-    );
   end
 
   // Completions free only issued entries, which never hold back a new transaction, so its
   // eligibility ignores them and stays off the downstream response IDs.
   // A staged entry is compared by its staged copy, chosen after the compare, so that the staged
   // index does not reach the compares of every entry.
+  // A hit passes the issue stage, so a read also waits for a staged read of its ID, and a write
+  // for any staged write.
   always_comb begin
     for (int ch = 0; ch < 2; ch++) begin
       logic [1:0] staged_same;
@@ -303,27 +282,15 @@ module lgn_tbu_order
       new_dep_id[ch] = same_id[ch] & ~free_now;
     end
     new_dep_write   = valid_q & ~free_now & write_q;
-    new_eligible[0] = !(|(same_id[0] & ~issued & ~err_free));
-    new_eligible[1] = !(|(same_id[1] & ~issued & ~err_free)) && !(|(valid_q & write_q & ~passed));
+    new_eligible[0] = !(|(same_id[0] & (~issued | stage_entry[0]) & ~err_free));
+    new_eligible[1] = !(|(same_id[1] & ~issued & ~err_free)) && !(|(valid_q & write_q & ~passed)) &&
+        !stage_valid[1];
   end
 
-  // The staged entry is read by its registered one-hot grant and the owner by its own flag, and
-  // neither is a new entry, whose slot may still hold the address before it. The staged entry
-  // keeps its fields, because only new, looking-up and waiting entries are written.
-  ax_t   stage_ax  [2];
-  held_t stage_held[2];
-  ax_t   owner_ax;
+  // The owner is read by its own flag. It is never a new entry, whose slot may still hold the
+  // address before it.
+  ax_t owner_ax;
   always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      stage_ax[ch]   = '0;
-      stage_held[ch] = '0;
-      for (int i = 0; i < TBL_DEPTH; i++) begin
-        if (stage_entry_q[ch][i]) begin
-          stage_ax[ch]   = stage_ax[ch] | ax_q[i];
-          stage_held[ch] = stage_held[ch] | held_q[i];
-        end
-      end
-    end
     owner_ax = '0;
     for (int i = 0; i < TBL_DEPTH; i++) begin
       if (answer_wait[i] && owner_q[i]) begin
@@ -332,57 +299,34 @@ module lgn_tbu_order
     end
   end
 
-  // The entry issued from the table, per entry without the OR over the owners, which only the
-  // stage load needs: with no ready entry the owner is the one chosen. An issued entry is bound
-  // here, whether it enters the stage or bypasses it.
-  vec_t issue_now[2];
-  always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      for (int i = 0; i < TBL_DEPTH; i++) begin
-        issue_now[ch][i] = stage_room[ch] &&
-            (ready_any[ch] ? ready_chosen[ch][i] : owner_direct[ch][i]);
-      end
-    end
-  end
-
-  always_comb begin
-    for (int ch = 0; ch < 2; ch++) begin
-      table_load[ch] = stage_room[ch] && candidate_any[ch];
-      owner_bypass[ch] = dn_room_i[ch] && !stage_valid_q[ch] && !ready_any[ch] && owner_any[ch];
-      stage_load[ch] = table_load[ch] && !owner_bypass[ch];
-      fast_load[ch] = dn_room_i[ch] && !candidate_any[ch] && new_fire_i[ch] && new_hit_i[ch] &&
-          new_eligible[ch] && !stage_valid_q[ch];
-      dn_fast_ax_o[ch].attr = new_ax_i[ch].attr;
-      // the page follows one cycle later, from the registered lookup
-      dn_fast_ax_o[ch].addr = {PPN_W'(0), new_ax_i[ch].addr[PAGE_W-1:0]};
-      if (stage_valid_q[ch]) begin
-        dn_table_ax_o[ch].attr = stage_ax[ch].attr;
-        dn_table_ax_o[ch].addr = compose_pa(stage_held[ch], stage_ax[ch].addr[PA_W-1:0]);
-      end else begin
-        dn_table_ax_o[ch].attr = owner_ax.attr;
-        dn_table_ax_o[ch].addr = compose_pa(rsp_held_i, owner_ax.addr[PA_W-1:0]);
-      end
-      dn_load_o[ch] = (dn_room_i[ch] && stage_valid_q[ch]) || owner_bypass[ch] || fast_load[ch];
-      dn_fast_o[ch] = fast_load[ch];
-    end
-  end
-
-  // issue stage
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      stage_valid_q <= '0;
-      for (int ch = 0; ch < 2; ch++) begin
-        stage_entry_q[ch] <= '0;
-      end
-    end else begin
-      for (int ch = 0; ch < 2; ch++) begin
-        if (stage_room[ch]) begin
-          stage_valid_q[ch] <= stage_load[ch];
-          stage_entry_q[ch] <= owner_bypass[ch] ? '0 : issue_now[ch];
-        end
-      end
-    end
-  end
+  // issue stage and the downstream choice
+  lgn_tbu_issue #(
+      .TBL_DEPTH(TBL_DEPTH)
+  ) u_issue (
+      .clk_i,
+      .rst_ni,
+      .candidate_i   (candidate),
+      .owner_direct_i(owner_direct),
+      .table_ax_i    (ax_q),
+      .table_held_i  (held_q),
+      .owner_ax_i    (owner_ax),
+      .owner_held_i  (rsp_held_i),
+      .new_fire_i,
+      .new_hit_i,
+      .new_eligible_i(new_eligible),
+      .new_ax_i,
+      .issue_o       (issue_now),
+      .table_load_o  (table_load),
+      .fast_load_o   (fast_load),
+      .stage_valid_o (stage_valid),
+      .stage_entry_o (stage_entry),
+      .accept_hold_o (accept_hold),
+      .dn_room_i,
+      .dn_load_o,
+      .dn_fast_o,
+      .dn_table_ax_o,
+      .dn_fast_ax_o
+  );
 
   // completions: the oldest issued transaction of the ID
   vec_t r_done;
