@@ -609,12 +609,18 @@ module lgn_tbu_tb #(
   // accepted. An issued address can also wait behind one that the port does not take, so an old
   // translation is accepted if the port was stalled from the flip until the address could be
   // loaded: the stall that ended the cycle before the address register was loaded counts as its
-  // binding cycle. The exact binding cycle is checked by the bound checker's a_bind_fresh.
+  // binding cycle. A staged entry that gave the register to a handshake of its channel is
+  // presented one cycle later still, so a handshake two cycles before the address moves the
+  // binding cycle back by one. The exact binding cycle is checked by the bound checker's
+  // a_bind_fresh.
   longint stall_start[2] = '{-1, -1};
   longint stall_start_prev[2] = '{-1, -1};
+  // upstream handshakes of the last two cycles, per channel, the older in bit 1
+  logic [1:0] fire_seen[2] = '{2'b00, 2'b00};
 
   function automatic longint bind_cycle(input bit write);
-    return (stall_start_prev[write] >= 0) ? stall_start_prev[write] : cyc - 1;
+    if (stall_start_prev[write] >= 0) return stall_start_prev[write];
+    return fire_seen[write][1] ? cyc - 2 : cyc - 1;
   endfunction
 
   function automatic int txn_of_dn(input bit write, input logic [PA_W-1:0] addr);
@@ -693,6 +699,7 @@ module lgn_tbu_tb #(
       dn_b_sent   = 0;
       stall_start = '{-1, -1};
       stall_start_prev = '{-1, -1};
+      fire_seen = '{2'b00, 2'b00};
     end else begin
       if (dn.ar_valid && !dn_ar_held) begin
         dn_address(1'b0, int'(dn.ar_id), dn.ar_addr, int'(dn.ar_len), dn.ar_cache, dn.ar_prot,
@@ -717,6 +724,8 @@ module lgn_tbu_tb #(
       dn_aw_held = dn.aw_valid && !dn.aw_ready;
       if (dn.aw_valid && dn.aw_ready) dn_aw_taken++;
 
+      fire_seen[0] = {fire_seen[0][0], up.ar_valid && up.ar_ready};
+      fire_seen[1] = {fire_seen[1][0], up.aw_valid && up.aw_ready};
       stall_start_prev = stall_start;
       if (!(dn.ar_valid && !dn.ar_ready)) begin
         stall_start[0] = -1;
@@ -1675,8 +1684,8 @@ module lgn_tbu_tb #(
     central_fixed = 1'b0;
   endtask
 
-  // A hit accepted while an older entry waits in the table to issue goes after it, because
-  // ready entries issue before a hit at the handshake.
+  // A hit of another ID accepted while older entries wait in the table goes straight to the
+  // address register in its handshake cycle, ahead of them.
   task automatic directed_hit_beside_ready();
     int t[4];
     int first;
@@ -1692,13 +1701,139 @@ module lgn_tbu_tb #(
     t[3] = new_txn(1'b0, 3, DID_S1, 0, 52'h6_0200, 0, 3'b000);
     dn_ready_rate = 100;
     wait_drain("hit beside a ready entry");
-    for (int k = 1; k < 4; k++) begin
-      if (txns[t[k]].dn_cycle <= txns[t[k-1]].dn_cycle) begin
-        fail($sformatf("hit beside a ready entry: txn %0d presented before txn %0d", t[k], t[k-1]));
+    check_latency("hit beside a ready entry", 1'b0, t[3], 1);
+    for (int k = 1; k < 3; k++) begin
+      if (txns[t[k]].dn_cycle < txns[t[3]].dn_cycle) begin
+        fail($sformatf("hit beside a ready entry: txn %0d presented before the hit", t[k]));
       end
     end
-    if (txns[t[3]].accept_cycle > txns[t[2]].dn_cycle) begin
-      fail("hit beside a ready entry: the hit came after the ready entry had issued");
+    central_fixed = 1'b0;
+  endtask
+
+  // Reads of ID 0 wait behind a stalled port, one in the address register, one in the issue
+  // stage and the rest ready. When the port takes addresses again, hits of other IDs arrive on
+  // every cycle. Each hit goes downstream in the cycle after its handshake, each staged read
+  // gives way to at most one of them and is presented in the cycle after that hit, and ID 0 keeps
+  // its order, which dn_address checks. On AW the hits wait behind the staged write, so AW order
+  // holds and the writes still leave at least every second cycle.
+  task automatic directed_stage_stream(input bit write);
+    int held[$];
+    int hits[$];
+    int first;
+    string what;
+    logic [VPN_W-1:0] page;
+    what = write ? "AW hits behind a staged write" : "AR hits past a staged read";
+    page = write ? 52'h6_0301 : 52'h6_0300;
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    single(write, DID_S1, page, first);
+    dn_ready_rate = 0;
+    for (int k = 0; k < 4; k++) held.push_back(new_txn(write, 0, DID_S1, 0, page, 0, 3'b000));
+    wait_accepted(what, held[3]);
+    repeat (5) @(posedge clk);
+
+    for (int k = 0; k < 8; k++) hits.push_back(new_txn(write, 1 + k % 3, DID_S1, 0, page, 0, 3'b000));
+    dn_ready_rate = 100;
+    wait_drain(what);
+
+    if (!write) begin
+      foreach (hits[k]) begin
+        check_latency($sformatf("%s, hit %0d", what, k), 1'b0, hits[k], 1);
+      end
+      // every staged read after the first hit follows a hit by one cycle or the read before it
+      for (int k = 1; k < held.size(); k++) begin
+        bit after_hit;
+        after_hit = 1'b0;
+        foreach (hits[j]) after_hit |= txns[held[k]].dn_cycle == txns[hits[j]].dn_cycle + 1;
+        if (!after_hit && (txns[held[k]].dn_cycle != txns[held[k-1]].dn_cycle + 1)) begin
+          fail($sformatf("%s: staged txn %0d waited past its bound", what, held[k]));
+        end
+      end
+    end else begin
+      int all[$];
+      all = {held, hits};
+      for (int k = 1; k < all.size(); k++) begin
+        // the first write was presented before the port stalled
+        if (txns[all[k]].dn_cycle <= txns[all[k-1]].dn_cycle) begin
+          fail($sformatf("%s: write txn %0d presented ahead of an older write", what, all[k]));
+        end else if ((k > 1) && (txns[all[k]].dn_cycle > txns[all[k-1]].dn_cycle + 2)) begin
+          fail($sformatf("%s: write txn %0d presented %0d cycles after the one before it", what,
+                         all[k], txns[all[k]].dn_cycle - txns[all[k-1]].dn_cycle));
+        end
+      end
+    end
+    central_fixed = 1'b0;
+  endtask
+
+  // A hit of the staged read's ID waits behind it, whatever the port does.
+  task automatic directed_same_id_behind_stage();
+    int held[$];
+    int hit;
+    int first;
+    string what;
+    what = "same-ID hit behind a staged read";
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    single(1'b0, DID_S1, 52'h6_0400, first);
+    dn_ready_rate = 0;
+    for (int k = 0; k < 2; k++) held.push_back(new_txn(1'b0, 2, DID_S1, 0, 52'h6_0400, 0, 3'b000));
+    wait_accepted(what, held[1]);
+    repeat (5) @(posedge clk);
+    hit = new_txn(1'b0, 2, DID_S1, 0, 52'h6_0400, 0, 3'b000);
+    dn_ready_rate = 100;
+    wait_drain(what);
+    if (txns[hit].dn_cycle <= txns[held[1]].dn_cycle) begin
+      fail($sformatf("%s: txn %0d passed txn %0d of its ID", what, hit, held[1]));
+    end
+    central_fixed = 1'b0;
+  endtask
+
+  // A hit passes a staged read in the cycle a flip marker arrives. Both were bound before the
+  // flip took effect, so the previous epoch may read empty only once both have completed
+  // downstream, and the read in the address register with them.
+  task automatic directed_pass_at_flip();
+    int held[$];
+    int hit;
+    int first;
+    int unsigned waited;
+    tbu_rsp_t marker;
+    string what;
+    what = "hit past a staged read at a flip";
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    single(1'b0, DID_S1, 52'h6_0500, first);
+    dn_ready_rate = 0;
+    for (int k = 0; k < 2; k++) held.push_back(new_txn(1'b0, 0, DID_S1, 0, 52'h6_0500, 0, 3'b000));
+    wait_accepted(what, held[1]);
+    repeat (5) @(posedge clk);
+
+    // handshake, port ready and marker on the same falling edge
+    marker = '0;
+    marker.kind = TRSP_FLIP;
+    markers.push_back(marker);
+    hit = new_txn(1'b0, 1, DID_S1, 0, 52'h6_0500, 0, 3'b000);
+    dn_ready_rate = 100;
+    wait_accepted(what, hit);
+    if (txns[hit].accept_cycle != flip_cycle) begin
+      fail($sformatf("%s: handshake in cycle %0d, flip in cycle %0d", what, txns[hit].accept_cycle,
+                     flip_cycle));
+    end
+    repeat (2) @(posedge clk);
+    waited = 0;
+    while (!ctl.prev_epoch_empty && (waited < TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= TIMEOUT) fail($sformatf("%s: previous epoch never drained", what));
+    foreach (held[k]) begin
+      if (!txns[held[k]].dn_done) fail($sformatf("%s: epoch empty before txn %0d", what, held[k]));
+    end
+    if (!txns[hit].dn_done) fail($sformatf("%s: epoch empty before the hit", what));
+    wait_drain(what);
+    check_latency(what, 1'b0, hit, 1);
+    if (txns[held[1]].dn_cycle != txns[hit].dn_cycle + 1) begin
+      fail($sformatf("%s: staged txn %0d presented %0d cycles after the hit", what, held[1],
+                     txns[held[1]].dn_cycle - txns[hit].dn_cycle));
     end
     central_fixed = 1'b0;
   endtask
@@ -1922,6 +2057,10 @@ module lgn_tbu_tb #(
     directed_issue_stall(1'b0, 8);
     directed_issue_stall(1'b1, 8);
     directed_hit_beside_ready();
+    directed_stage_stream(1'b0);
+    directed_stage_stream(1'b1);
+    directed_same_id_behind_stage();
+    directed_pass_at_flip();
     directed_table_lookups(8);
     wait_drain("directed");
     if (xlate_events != accepted_count) begin
