@@ -157,7 +157,8 @@ miss that does. Table lookups go ahead of it, and a later new page of
 the same channel replaces a prefetch that is still waiting. The query
 of the table's lookup port is chosen one cycle ahead, from the table's
 next lookup and the next state of the prefetch registers, and
-registered, so the micro-TLB compare of that port starts from a flop.
+registered together with the flag of the prefetch it takes, so the
+micro-TLB compare of that port starts from a flop.
 
 A miss, a transaction that has to wait for its turn, and a prefetch
 each take one of 16 miss-buffer entries, shared by both channels. The
@@ -177,28 +178,45 @@ table's lookup port or a prefetch is always queued first and sent one
 cycle later, because its grant follows the micro-TLB compare of the
 table's query in the same cycle.
 
-Each channel issues from the transaction table through an issue stage.
-The arbiter's one-hot choice among the eligible entries is registered
-there, and in the next cycle the stage reads the chosen entry's address
-fields and translation and loads the downstream address register. The
-stage holds its entry while the port does not take the register, and
-the arbiter chooses again only when the stage moves, so the table
-still issues one transaction a cycle on each channel. The order of
-issue is unchanged: ready entries first, then the owner of this
-cycle's answer, then a hit at the handshake. A hit at the handshake
-goes straight to the address register only when the stage is empty and
-no table entry is a candidate. The owner of an answer bypasses the
-stage when the stage is empty and no entry is ready, and is loaded
-straight from the answer as before. An entry in the stage counts as
-issued for the order of later transactions, but write data is
-forwarded only once its AW has left the stage.
+Each channel issues from the transaction table through an issue stage
+(``lgn_tbu_issue``). The arbiter's one-hot choice among the eligible
+entries is registered there, and in the next cycle the stage reads the
+chosen entry's address fields and translation and loads the downstream
+address register. The stage holds its entry while the port does not take
+the register, and the arbiter chooses again only when the stage moves, so
+the table still issues one transaction a cycle on each channel. Ready
+entries go first, then the owner of this cycle's answer. The owner
+bypasses the stage and is loaded straight from the answer when the stage
+is empty, no entry is ready and its channel has no address handshake in
+that cycle. Otherwise it enters the stage.
+
+A hit at the handshake goes straight to the address register when the
+register has room and its order lets it go. A read may go when no earlier
+read of its ID is unissued in the table or waits in the AR stage. A write
+may go when every earlier write has passed and the AW stage is empty, so
+AW order never changes. A table entry chosen in the same cycle enters the
+stage. The staged entry does not take the register in a cycle with an
+address handshake on its channel, and such a handshake decides this
+whether or not it hits, which keeps the micro-TLB compare off the
+arbiters, the stage and the table state. The staged entry yields when
+such a handshake falls in a cycle in which the register has room. A
+registered flag then holds the channel's AxREADY low from the next cycle
+until the entry has taken the register, so the entry is loaded in the
+cycle after its yield, or later only while the register is full, and it
+yields at most once. An entry in the stage
+counts as issued for the order of later transactions, except that a read
+hit waits for a staged read of its ID. Write data is forwarded only once
+its AW has left the stage.
 
 The TBU binds a transaction to its translation when it becomes
 eligible to issue, and counts bound transactions per one-bit epoch
 until their last response. A transaction is bound in the cycle the
 arbiter chooses it, so an entry that waits in the issue stage is
-already bound and counted. Its address is presented two cycles after
-that choice, or later while the port stalls. The completions of a
+already bound and counted in the epoch of that cycle, also when it yields
+to a hit. Its address is presented two cycles after that choice, three
+after a yield, or later while the port stalls. A hit loaded at its
+handshake is bound in that cycle, and in one cycle a read can bind both a
+hit and a table entry. The completions of a
 cycle are registered per epoch and taken off the counts in the next
 cycle, to keep the downstream response IDs off the counts. A count is
 never low, and the previous-epoch report rises in the second cycle
@@ -812,7 +830,8 @@ lookup that meets no other request at the arbiter:
 
 A second probe adds two cycles, for 9. An owner whose channel has an
 entry in the issue stage or a ready entry waits one cycle or more
-behind it. Four ports that miss in the same cycle add up to three
+behind it, and one whose channel has an address handshake in the cycle
+of its answer enters the stage and waits one cycle. Four ports that miss in the same cycle add up to three
 cycles of arbitration to the last of them.
 The combination of both reaches 12 cycles, two over the target, and
 is measured by the latency test. Queued fills add nothing, because

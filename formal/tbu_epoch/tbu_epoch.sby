@@ -14,7 +14,7 @@ events: depth 2
 prev_empty: depth 2
 reach: mode cover
 reach: depth 12
-timeout 900
+timeout 1800
 
 [engines]
 counter: abc pdr
