@@ -1374,15 +1374,18 @@ address register in its handshake cycle, whatever the AR issue stage
 holds.
 
 An entry in a channel's issue stage does not take the downstream
-address register in a cycle with an address handshake on that channel.
-When it has waited for a handshake in this way, the channel holds its
-AxREADY low from the next cycle until the entry has taken the
-register. An entry therefore waits for a handshake at most once, and
-takes the register in the cycle after that handshake, or later only
-while the downstream address register is still full. The same holds
-for the answer of a main-TLB hit, which enters the issue stage instead
-of taking the register when it arrives in a cycle with a handshake on
-its channel.
+address register in a cycle with an address handshake on that channel,
+whether the new transaction hits or misses. When a handshake has kept
+it from a register that had room, the channel holds its AxREADY low
+from the next cycle until the entry has taken the register. An entry
+therefore waits for a handshake at most once, and takes the register
+in the cycle after that handshake, or later only while the downstream
+address register is full. A handshake in a cycle in which the register
+has no room does not hold AxREADY low. The answer of a main-TLB hit
+that arrives in a cycle with a handshake on its channel enters the
+issue stage instead of taking the register. Under a hit in every cycle
+while table entries are ready, a channel therefore takes an address in
+every second cycle.
 
 .. list-table::
    :header-rows: 1
