@@ -215,6 +215,7 @@ module lgn_xreq_arb_formal
   logic                          next_hint;
   logic                          next_record;
   logic                          next_stale;
+  pin_rsp_t                      next_pin_rsp;
   tbu_rsp_kind_e                 next_kind;
   logic          [ MB_IDX_W-1:0] next_slot;
 
@@ -261,6 +262,11 @@ module lgn_xreq_arb_formal
     next_hint <= taken_hint;
     next_record <= taken_crsp.status == XS_OK;
     next_stale <= taken_crsp.stale;
+    next_pin_rsp <= '{
+        pin_done: taken_crsp.pin_done,
+        stale: taken_crsp.stale,
+        status: taken_crsp.status
+    };
     if (marker_taken) begin
       next_kind <= (marker_i.kind == MARK_FLIP) ? TRSP_FLIP : TRSP_RESUME;
       next_slot <= marker_i.slot;
@@ -281,6 +287,9 @@ module lgn_xreq_arb_formal
   a_outcome_fields :
   assert property (@(posedge clk_i) !initialized || !prq_path.outcome_valid ||
       (prq_path.outcome.record == next_record && prq_path.outcome.stale == next_stale));
+
+  a_pin_fields :
+  assert property (@(posedge clk_i) !initialized || !pin_rsp.valid || pin_rsp.data == next_pin_rsp);
 
   // the hint status only under the PRE rule, and never a fault record with it
   a_hint_status :

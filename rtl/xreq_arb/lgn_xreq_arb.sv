@@ -294,6 +294,7 @@ module lgn_xreq_arb
       end else if (crsp.req.pin) begin
         next_pin_valid    = 1'b1;
         next_pin.pin_done = crsp.pin_done;
+        next_pin.stale    = crsp.stale;
         next_pin.status   = crsp.status;
       end else begin
         next_rsp.kind                  = TRSP_XLATE;

@@ -23,11 +23,13 @@ module lgn_xreq_arb_formal_chk
     input logic                          tlb_page_req,
     input logic          [   PORT_W-1:0] tlb_port,
     input logic          [ MB_IDX_W-1:0] tlb_slot,
+    input pin_rsp_t                      tlb_pin_rsp,
     input crsp_kind_e                    ptw_kind,
     input logic                          ptw_pin,
     input logic                          ptw_page_req,
     input logic          [   PORT_W-1:0] ptw_port,
     input logic          [ MB_IDX_W-1:0] ptw_slot,
+    input pin_rsp_t                      ptw_pin_rsp,
     input logic                          marker_taken,
     input marker_kind_e                  marker_kind,
     input logic          [   PORT_W-1:0] marker_port,
@@ -36,6 +38,7 @@ module lgn_xreq_arb_formal_chk
     input tbu_rsp_kind_e                 rsp_kind,
     input logic          [ MB_IDX_W-1:0] rsp_slot,
     input logic                          pin_valid,
+    input pin_rsp_t                      pin_data,
     input logic                          outcome_valid
 );
 
@@ -187,6 +190,13 @@ module lgn_xreq_arb_formal_chk
   )))
   else $error("router delivered another kind or slot than it accepted");
 
+  // a PIN answer keeps its completion flag, stale flag and status
+  a_pin_delivered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) expected_pin |=> pin_data == $past(
+      ptw_taken ? ptw_pin_rsp : tlb_pin_rsp
+  ))
+  else $error("router changed a PIN answer on its way to the command queue");
+
   a_take_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_ready != '0 |-> out_valid && out_ready && port_ready[out_req.port] && !out_req.pin &&
@@ -217,11 +227,13 @@ bind lgn_xreq_arb lgn_xreq_arb_formal_chk u_formal_chk (
     .tlb_page_req (tlb_crsp.req.page_req),
     .tlb_port     (tlb_crsp.req.port),
     .tlb_slot     (tlb_crsp.req.req.slot),
+    .tlb_pin_rsp  ('{pin_done: tlb_crsp.pin_done, stale: tlb_crsp.stale, status: tlb_crsp.status}),
     .ptw_kind     (ptw_crsp.kind),
     .ptw_pin      (ptw_crsp.req.pin),
     .ptw_page_req (ptw_crsp.req.page_req),
     .ptw_port     (ptw_crsp.req.port),
     .ptw_slot     (ptw_crsp.req.req.slot),
+    .ptw_pin_rsp  ('{pin_done: ptw_crsp.pin_done, stale: ptw_crsp.stale, status: ptw_crsp.status}),
     .marker_taken (marker_taken),
     .marker_kind  (marker.kind),
     .marker_port  (marker.port),
@@ -230,5 +242,6 @@ bind lgn_xreq_arb lgn_xreq_arb_formal_chk u_formal_chk (
     .rsp_kind     (rsp.kind),
     .rsp_slot     (rsp.slot),
     .pin_valid    (pin_valid),
+    .pin_data     (pin),
     .outcome_valid(outcome_valid)
 );

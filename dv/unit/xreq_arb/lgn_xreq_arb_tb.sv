@@ -262,6 +262,7 @@ module lgn_xreq_arb_tb;
     end else if (c.req.pin) begin
       exp_pin_valid = 1;
       exp_pin.pin_done = c.pin_done;
+      exp_pin.stale = c.stale;
       exp_pin.status = c.status;
     end else begin
       exp_rsp.kind = TRSP_XLATE;
