@@ -29,20 +29,22 @@ module lgn_cmdq_formal
     input logic wr_rsp_err_i,
 
     // pipeline
-    input logic                     op_ready_i,
-    input logic                     marker_ready_i,
-    input logic                     pin_valid_i,
-    input pin_rsp_t                 pin_rsp_i,
-    input logic                     inval_done_i,
-    input logic                     inval_busy_i,
-    input logic                     tlb_stale_i,
-    input logic                     ctx_stale_i,
-    input logic                     ptw_stale_i,
-    input logic                     prq_stale_i,
-    input logic     [NUM_PORTS-1:0] prev_epoch_empty_i,
-    input logic                     prgr_accept_i,
-    input logic                     hold_i,
-    input logic                     flush_req_i
+    input logic                      op_ready_i,
+    input logic                      marker_ready_i,
+    input logic                      pin_valid_i,
+    input pin_rsp_t                  pin_rsp_i,
+    input logic                      pin_fill_valid_i,
+    input pin_fill_t                 pin_fill_i,
+    input logic                      inval_done_i,
+    input logic                      inval_busy_i,
+    input logic                      tlb_stale_i,
+    input logic                      ctx_stale_i,
+    input logic                      ptw_stale_i,
+    input logic                      prq_stale_i,
+    input logic      [NUM_PORTS-1:0] prev_epoch_empty_i,
+    input logic                      prgr_accept_i,
+    input logic                      hold_i,
+    input logic                      flush_req_i
 );
 
   // cycles from the flip marker handshake until a port's report covers the new epoch
@@ -55,8 +57,8 @@ module lgn_cmdq_formal
   lgn_stream_if #(.T(marker_t)) marker_out ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp_in ();
   lgn_flow_if #(.T(pin_fill_t)) pin_fill_in ();
-  assign pin_fill_in.valid = 1'b0;
-  assign pin_fill_in.data  = '0;
+  assign pin_fill_in.valid = pin_fill_valid_i;
+  assign pin_fill_in.data  = pin_fill_i;
   lgn_sync_status_if sync ();
   lgn_prgr_if prgr_out ();
 
@@ -235,6 +237,103 @@ module lgn_cmdq_formal
 
   a_one_inval :
   assert property (@(posedge clk_i) !initialized || inval_open <= 2'd1);
+
+  // a PIN ends at its answer, or at its fill report after a fresh walker answer
+  logic pin_live;
+  logic pin_fresh_q;
+  logic pin_filled_q;
+  pin_fill_status_e pin_fill_q;
+  logic pin_fresh;
+  logic pin_filled;
+  pin_fill_status_e pin_fill;
+  logic pin_fresh_now;
+  logic decide_answer;
+  logic decide_fill;
+  logic pin_end;
+  logic pin_again;
+  pin_status_e pin_expect;
+  logic pin_exec;
+
+  assign pin_fresh_now = pin_valid_i && !pin_rsp_i.pin_done && !pin_rsp_i.stale &&
+      pin_rsp_i.status == XS_OK;
+  assign pin_fresh = pin_fresh_q || pin_fresh_now;
+  assign pin_filled = pin_filled_q || pin_fill_valid_i;
+  assign pin_fill = pin_filled_q ? pin_fill_q : pin_fill_i.status;
+  assign decide_answer = pin_live && pin_valid_i && !pin_fresh_now;
+  assign decide_fill = pin_live && pin_fresh && pin_filled;
+  assign pin_end = decide_answer ? !(pin_rsp_i.stale && !pin_rsp_i.pin_done) :
+      decide_fill && pin_fill != PIN_FILL_DROPPED;
+  assign pin_again = (decide_answer || decide_fill) && !pin_end;
+  assign pin_exec = u_dut.exec_q inside {X_PIN, X_PIN_WAIT, X_PIN_FILL};
+
+  always_comb begin
+    if (decide_fill) begin
+      pin_expect = (pin_fill == PIN_FILL_LIMIT) ? PIN_LIMIT : PIN_OK;
+    end else if (pin_rsp_i.status == XS_PIN_LIMIT) begin
+      pin_expect = PIN_LIMIT;
+    end else if (pin_rsp_i.status == XS_OK && pin_rsp_i.pin_done) begin
+      pin_expect = PIN_OK;
+    end else begin
+      pin_expect = PIN_FAULT;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_live <= 1'b0;
+      pin_fresh_q <= 1'b0;
+      pin_filled_q <= 1'b0;
+    end else if (op_taken && op_out.data.kind == COP_PIN) begin
+      pin_live <= 1'b1;
+      pin_fresh_q <= 1'b0;
+      pin_filled_q <= 1'b0;
+    end else begin
+      if (pin_fresh_now) begin
+        pin_fresh_q <= 1'b1;
+      end
+      if (pin_fill_valid_i) begin
+        pin_filled_q <= 1'b1;
+        pin_fill_q   <= pin_fill_i.status;
+      end
+      if (decide_answer || decide_fill) begin
+        pin_live <= 1'b0;
+      end
+    end
+  end
+
+  // the main TLB reports one fill for each PIN sent, and only after a fresh walk
+  assume property (@(posedge clk_i) !pin_fill_valid_i || (pin_live && !pin_filled_q &&
+      pin_fill_i.status inside {PIN_FILL_PINNED, PIN_FILL_LIMIT, PIN_FILL_DROPPED}));
+  assume property (@(posedge clk_i) !pin_valid_i || pin_fresh_now ||
+      (!pin_filled_q && !pin_fill_valid_i));
+
+  a_pin_retire :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || !pin_exec ||
+      u_dut.retire == pin_end);
+
+  a_pin_decided :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || !(pin_end || pin_again) || pin_exec);
+
+  logic        pin_ended;
+  logic        pin_sent_again;
+  pin_status_e pin_expected;
+
+  always_ff @(posedge clk_i) begin
+    pin_ended <= rst_ni && pin_end;
+    pin_sent_again <= rst_ni && pin_again;
+    pin_expected <= pin_expect;
+  end
+
+  a_pin_status :
+  assert property (@(posedge clk_i) !initialized || !pin_ended || csr.pin_status == pin_expected);
+
+  // a PIN that ends from a fill report that came before the walker's answer
+  c_pin_fill_first :
+  cover property (@(posedge clk_i) initialized && rst_ni && decide_fill && pin_end &&
+      pin_filled_q && pin_fill == PIN_FILL_PINNED);
+
+  a_pin_again :
+  assert property (@(posedge clk_i) !initialized || !pin_sent_again || u_dut.exec_q == X_PIN);
 
   // the register block writes a resume only while there is room
   assume property (@(posedge clk_i) !resume_valid_i || !u_dut.register_full);

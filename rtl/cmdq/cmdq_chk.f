@@ -1,3 +1,4 @@
+rtl/cmdq/lgn_cmdq_cover.sv
 rtl/cmdq/lgn_cmdq_chk.sv
 rtl/cmdq/lgn_cmdq_bind.sv
 rtl/cmdq/lgn_cmdq_formal_chk.sv

@@ -36,9 +36,6 @@ module lgn_cmdq
     M_FLIP
   } marker_source_e;
 
-  logic unused_pin_fill;
-  assign unused_pin_fill = pin_fill_in.valid ^ (^pin_fill_in.data);
-
   exec_state_e exec_q;
   flush_state_e flush_q;
 
@@ -52,7 +49,8 @@ module lgn_cmdq
   logic err_q;
   cq_err_e err_code_q;
   pin_status_e pin_status_q;
-  logic [PIN_RETRY_W-1:0] pin_retry_q;
+  logic pin_fill_q;
+  pin_fill_status_e pin_fill_status_q;
   logic [1:0] inval_count_q;
   logic [FLIP_SETTLE_W-1:0] settle_q;
   logic flush_done_q;
@@ -351,20 +349,65 @@ module lgn_cmdq
 
   // executor
   logic pin_answer;
+  logic pin_filled;
+  pin_fill_status_e pin_fill_status;
+  logic fill_wait;
+  logic fill_decides;
   logic pin_again;
+  logic pin_end;
   pin_status_e pin_result;
   logic sync_done;
 
   assign pin_answer = (exec_q == X_PIN_WAIT) && pin_rsp_in.valid;
-  assign pin_again = !pin_rsp_in.data.pin_done && (pin_rsp_in.data.status == XS_OK) &&
-      (pin_retry_q != PIN_RETRY_W'(PIN_RETRY_MAX));
+  assign pin_filled = pin_fill_q || pin_fill_in.valid;
+  assign pin_fill_status = pin_fill_q ? pin_fill_status_q : pin_fill_in.data.status;
+
+  // a fresh walker answer leaves the outcome to the main TLB's report of the fill
+  assign fill_wait = pin_answer && !pin_rsp_in.data.pin_done && !pin_rsp_in.data.stale &&
+      (pin_rsp_in.data.status == XS_OK);
+  assign fill_decides = (fill_wait || (exec_q == X_PIN_FILL)) && pin_filled;
 
   always_comb begin
-    case (pin_rsp_in.data.status)
-      XS_OK: pin_result = pin_rsp_in.data.pin_done ? PIN_OK : PIN_FAULT;
-      XS_PIN_LIMIT: pin_result = PIN_LIMIT;
-      default: pin_result = PIN_FAULT;
-    endcase
+    pin_again  = 1'b0;
+    pin_end    = 1'b0;
+    pin_result = PIN_FAULT;
+    if (fill_decides) begin
+      case (pin_fill_status)
+        PIN_FILL_PINNED: begin
+          pin_end = 1'b1;
+          pin_result = PIN_OK;
+        end
+        PIN_FILL_LIMIT: begin
+          pin_end = 1'b1;
+          pin_result = PIN_LIMIT;
+        end
+        default: pin_again = 1'b1;
+      endcase
+    end else if (pin_answer && !fill_wait) begin
+      if (!pin_rsp_in.data.pin_done && pin_rsp_in.data.stale) begin
+        pin_again = 1'b1;
+      end else begin
+        pin_end = 1'b1;
+        case (pin_rsp_in.data.status)
+          XS_OK: pin_result = PIN_OK;
+          XS_PIN_LIMIT: pin_result = PIN_LIMIT;
+          default: pin_result = PIN_FAULT;
+        endcase
+      end
+    end
+  end
+
+  // the fill report may come before the walker's answer
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_fill_q <= 1'b0;
+      pin_fill_status_q <= PIN_FILL_PINNED;
+    end else if (!(exec_q inside {X_PIN_WAIT, X_PIN_FILL}) || pin_again || pin_end) begin
+      pin_fill_q <= 1'b0;
+    end else if (pin_fill_in.valid) begin
+      pin_fill_q <= 1'b1;
+      pin_fill_status_q <= pin_fill_in.data.status;
+    end
   end
 
   assign sync_done = ((exec_q == X_SYNC_EPOCH) && (&sync.prev_epoch_empty) && !sync_msi) ||
@@ -394,7 +437,7 @@ module lgn_cmdq
         end
       end
       X_INVAL: retire = op_done;
-      X_PIN_WAIT: retire = pin_answer && !pin_again;
+      X_PIN_WAIT, X_PIN_FILL: retire = pin_end;
       X_RESUME: retire = marker_done && (marker_source_q == M_HEAD);
       X_PRGR: retire = 1'b1;
       X_SYNC_MSI_WAIT: begin
@@ -412,14 +455,12 @@ module lgn_cmdq
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      exec_q <= X_IDLE;
-      pin_retry_q <= '0;
+      exec_q   <= X_IDLE;
       settle_q <= '0;
     end else begin
       case (exec_q)
         X_IDLE: begin
           if (run && head_valid && head_legal && !head_fetch_err) begin
-            pin_retry_q <= '0;
             case (head_opcode)
               OP_PIN: exec_q <= X_PIN;
               OP_RESUME: exec_q <= (head_marked || ahead_loaded) ? X_IDLE : X_RESUME;
@@ -431,14 +472,13 @@ module lgn_cmdq
         end
         X_INVAL: if (op_done) exec_q <= X_IDLE;
         X_PIN: if (op_load) exec_q <= X_PIN_WAIT;
-        X_PIN_WAIT: begin
-          if (pin_answer) begin
-            if (pin_again) begin
-              pin_retry_q <= pin_retry_q + 1'b1;
-              exec_q <= X_PIN;
-            end else begin
-              exec_q <= X_IDLE;
-            end
+        X_PIN_WAIT, X_PIN_FILL: begin
+          if (pin_again) begin
+            exec_q <= X_PIN;
+          end else if (pin_end) begin
+            exec_q <= X_IDLE;
+          end else if (fill_wait) begin
+            exec_q <= X_PIN_FILL;
           end
         end
         X_RESUME: if (retire) exec_q <= X_IDLE;
@@ -498,7 +538,7 @@ module lgn_cmdq
         err_q <= 1'b0;
         err_code_q <= CQ_ERR_NONE;
       end
-      if (pin_answer && !pin_again) begin
+      if (pin_end) begin
         pin_status_q <= pin_result;
       end
     end

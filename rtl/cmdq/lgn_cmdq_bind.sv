@@ -20,6 +20,9 @@ bind lgn_cmdq lgn_cmdq_chk u_chk (
     .msi_wait      (exec_q == X_SYNC_MSI_WAIT),
     .pin_valid     (pin_rsp_in.valid),
     .pin_wait      (exec_q == X_PIN_WAIT),
+    .pin_fill_valid(pin_fill_in.valid),
+    .pin_fill_wait (exec_q inside {X_PIN_WAIT, X_PIN_FILL}),
+    .pin_fill_held (pin_fill_q),
     .inval_done    (sync.inval_done),
     .inval_count   (inval_count_q),
     .resume_valid  (csr.resume_valid),
@@ -50,4 +53,11 @@ bind lgn_cmdq lgn_cmdq_chk u_chk (
     .slot_barrier  (u_fetch.barrier_q),
     .slot_dw0      (u_fetch.dw0_q),
     .slot_dw1      (u_fetch.dw1_q)
+);
+
+bind lgn_cmdq lgn_cmdq_cover u_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .pin_from_fill (pin_end && fill_decides),
+    .pin_fill_first(pin_end && fill_wait && pin_fill_q)
 );

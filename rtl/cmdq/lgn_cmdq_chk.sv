@@ -24,6 +24,9 @@ module lgn_cmdq_chk
     input logic                        msi_wait,
     input logic                        pin_valid,
     input logic                        pin_wait,
+    input logic                        pin_fill_valid,
+    input logic                        pin_fill_wait,
+    input logic                        pin_fill_held,
     input logic                        inval_done,
     input logic    [              1:0] inval_count,
     input logic                        resume_valid,
@@ -100,6 +103,12 @@ module lgn_cmdq_chk
   a_pin_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pin_valid |-> pin_wait)
   else $error("pin answer while no pin is outstanding");
+
+  // one fill report for each execution of a PIN, kept until it decides
+  a_pin_fill_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pin_fill_valid |-> pin_fill_wait && !pin_fill_held)
+  else $error("PIN fill report while no PIN waits for one");
 
   // counters and buffers
   a_inval_done_counted :

@@ -7,8 +7,6 @@ package lgn_cmdq_pkg;
   localparam int unsigned CMDQ_COUNT_W = 5;
   localparam int unsigned CMDQ_BURST_MAX = 4;
   localparam int unsigned CMDQ_BURST_W = 3;
-  localparam int unsigned PIN_RETRY_MAX = 4;
-  localparam int unsigned PIN_RETRY_W = 3;
 
   // cycles from the flip marker handshake until every port reports its new previous epoch
   localparam int unsigned FLIP_SETTLE = 3;
@@ -32,6 +30,7 @@ package lgn_cmdq_pkg;
     X_INVAL,
     X_PIN,
     X_PIN_WAIT,
+    X_PIN_FILL,
     X_RESUME,
     X_PRGR,
     X_SYNC_INVAL,

@@ -2,8 +2,8 @@ module lgn_cmdq_tb;
 
   import lgn_pkg::*;
 
-  // bounded PIN retries of the command queue, then PIN_FAULT
-  localparam int unsigned PIN_REISSUES = 4;
+  // answers to a PIN that send it again, before its last
+  localparam int unsigned PIN_PLAN_MAX = 4;
   localparam int unsigned LOOKAHEAD = 8;
   localparam int unsigned NEVER = 32'hFFFF_FFFF;
 
@@ -18,8 +18,6 @@ module lgn_cmdq_tb;
   lgn_stream_if #(.T(marker_t)) marker ();
   lgn_flow_if #(.T(pin_rsp_t)) pin ();
   lgn_flow_if #(.T(pin_fill_t)) pin_fill ();
-  assign pin_fill.valid = 1'b0;
-  assign pin_fill.data  = '0;
   lgn_sync_status_if sync ();
   lgn_prgr_if prgr ();
   logic hold;
@@ -34,7 +32,7 @@ module lgn_cmdq_tb;
   logic extra_enable;
 
   assign clock_enable = !rst_n || busy || pending || csr.err_clear || csr.resume_valid ||
-      pin.valid || flush_req || rd.rsp_valid || wr.rsp_valid || extra_enable;
+      pin.valid || pin_fill.valid || flush_req || rd.rsp_valid || wr.rsp_valid || extra_enable;
 
   lgn_clock_gate u_gate (
       .clk_i    (clk),
@@ -92,12 +90,20 @@ module lgn_cmdq_tb;
     logic [63:0] dw0;
   } words_t;
 
+  // one sending of a PIN: the answer, and the main TLB's fill report after a fresh walk
+  typedef struct {
+    pin_rsp_t answer;
+    logic fill;
+    pin_fill_status_e fill_status;
+    logic fill_first;
+  } pin_attempt_t;
+
   typedef struct {
     words_t words;
     logic illegal;
     logic poison;
-    int unsigned pin_walks;
-    pin_rsp_t pin_final;
+    int unsigned pin_tries;
+    pin_attempt_t pin_plan[PIN_PLAN_MAX+1];
     logic msi_error;
     logic blocked;
     logic [5:0] blocker_tag;
@@ -172,21 +178,57 @@ module lgn_cmdq_tb;
     return w;
   endfunction
 
+  // a stale walker answer or a dropped fill sends the PIN again
+  function automatic pin_attempt_t resend_attempt();
+    pin_attempt_t a;
+    a = '{
+        answer: '{pin_done: 1'b0, stale: 1'b0, status: XS_OK},
+        fill: 1'b0,
+        fill_status: PIN_FILL_DROPPED,
+        fill_first: 1'($urandom)
+    };
+    if ($urandom_range(0, 1)) begin
+      a.answer.stale  = 1'b1;
+      a.answer.status = $urandom_range(0, 1) ? XS_OK : XS_FAULT;
+    end else begin
+      a.fill = 1'b1;
+    end
+    return a;
+  endfunction
+
+  function automatic pin_attempt_t last_attempt();
+    pin_attempt_t a;
+    a = '{
+        answer: '{pin_done: 1'b0, stale: 1'b0, status: XS_OK},
+        fill: 1'b0,
+        fill_status: PIN_FILL_PINNED,
+        fill_first: 1'($urandom)
+    };
+    case ($urandom_range(
+        0, 6
+    ))
+      0: a.answer = '{pin_done: 1'b1, stale: 1'($urandom), status: XS_OK};
+      1: a.answer = '{pin_done: 1'b1, stale: 1'($urandom), status: XS_PIN_LIMIT};
+      2: a.answer = '{pin_done: 1'($urandom), stale: 1'b0, status: XS_FAULT};
+      3: a.answer = '{pin_done: 1'b0, stale: 1'b0, status: XS_TERMINATE};
+      4: a.fill = 1'b1;
+      default: begin
+        a.fill = 1'b1;
+        a.fill_status = PIN_FILL_LIMIT;
+      end
+    endcase
+    return a;
+  endfunction
+
   function automatic meta_t make_meta(input words_t w);
     meta_t m;
     m.words = w;
     m.illegal = 1'b0;
     m.poison = 1'b0;
-    m.pin_walks = ($urandom_range(0, 9) == 0) ? 5 : $urandom_range(0, 2);
-    m.pin_final.pin_done = 1'b1;
-    case ($urandom_range(
-        0, 3
-    ))
-      0: m.pin_final.status = XS_PIN_LIMIT;
-      1: m.pin_final = '{pin_done: 1'($urandom), status: XS_FAULT};
-      2: m.pin_final = '{pin_done: 1'b0, status: XS_TERMINATE};
-      default: m.pin_final.status = XS_OK;
-    endcase
+    m.pin_tries = ($urandom_range(0, 2) == 0) ? $urandom_range(1, PIN_PLAN_MAX) : 0;
+    for (int i = 0; i <= PIN_PLAN_MAX; i++) begin
+      m.pin_plan[i] = (i < m.pin_tries) ? resend_attempt() : last_attempt();
+    end
     m.msi_error = w.dw0[7:0] == OP_SYNC && w.dw0[8] && ($urandom_range(0, 9) == 0);
     m.blocked = 1'b0;
     m.blocker_tag = '0;
@@ -392,6 +434,8 @@ module lgn_cmdq_tb;
   int unsigned stale_until[4];
   int unsigned pin_due;
   pin_rsp_t pin_answer;
+  int unsigned pin_fill_due;
+  pin_fill_status_e pin_fill_answer;
   int unsigned inval_outstanding;
 
   always @(negedge clk) begin
@@ -399,6 +443,11 @@ module lgn_cmdq_tb;
     marker.ready <= rst_n && ($urandom_range(0, 99) < marker_ready_pct);
     sync.inval_done <= 1'b0;
     pin.valid <= 1'b0;
+    pin_fill.valid <= 1'b0;
+    if (rst_n && pin_fill_due == cycle) begin
+      pin_fill.valid <= 1'b1;
+      pin_fill.data  <= '{status: pin_fill_answer};
+    end
     if (rst_n && inval_due.size() > 0 && inval_due[0] <= cycle) begin
       sync.inval_done <= 1'b1;
       void'(inval_due.pop_front());
@@ -462,6 +511,7 @@ module lgn_cmdq_tb;
   int unsigned issues;
   logic issued_inval;
   logic pin_answered;
+  int unsigned pin_left;
   pin_status_e pin_expect;
   logic resume_done;
   logic early[int unsigned];
@@ -483,6 +533,11 @@ module lgn_cmdq_tb;
   int unsigned count_syncs = 0;
   int unsigned count_early = 0;
   int unsigned count_pins = 0;
+  int unsigned count_pin_pinned = 0;
+  int unsigned count_pin_limit = 0;
+  int unsigned count_pin_dropped = 0;
+  int unsigned count_pin_stale = 0;
+  int unsigned count_pin_fill_first = 0;
   int unsigned count_invals = 0;
   int unsigned count_errors = 0;
   int unsigned count_resumes = 0;
@@ -503,11 +558,25 @@ module lgn_cmdq_tb;
   endfunction
 
   function automatic pin_status_e pin_outcome(input meta_t m);
-    if (m.pin_walks > PIN_REISSUES) return PIN_FAULT;
-    if (m.pin_final.status == XS_PIN_LIMIT) return PIN_LIMIT;
-    if (m.pin_final.status == XS_OK && m.pin_final.pin_done) return PIN_OK;
+    pin_attempt_t last;
+    last = m.pin_plan[m.pin_tries];
+    if (last.fill) return (last.fill_status == PIN_FILL_LIMIT) ? PIN_LIMIT : PIN_OK;
+    if (last.answer.status == XS_PIN_LIMIT) return PIN_LIMIT;
+    if (last.answer.status == XS_OK && last.answer.pin_done) return PIN_OK;
     return PIN_FAULT;
   endfunction
+
+  task automatic count_pin(input meta_t m);
+    pin_attempt_t last;
+    last = m.pin_plan[m.pin_tries];
+    if (last.fill && last.fill_status == PIN_FILL_PINNED) count_pin_pinned++;
+    if (last.fill && last.fill_status == PIN_FILL_LIMIT) count_pin_limit++;
+    if (last.fill && last.fill_first) count_pin_fill_first++;
+    for (int i = 0; i < m.pin_tries; i++) begin
+      if (m.pin_plan[i].fill) count_pin_dropped++;
+      else count_pin_stale++;
+    end
+  endtask
 
   // operation expected for a command, compared field by field
   task automatic check_op(input cmd_op_t got, input words_t w);
@@ -559,6 +628,7 @@ module lgn_cmdq_tb;
     issues = 0;
     issued_inval = 1'b0;
     pin_answered = 1'b0;
+    pin_left = 0;
     resume_done = 1'b0;
     flip_seen = 1'b0;
     msi_acked = 1'b0;
@@ -577,6 +647,7 @@ module lgn_cmdq_tb;
     inval_due.delete();
     for (int i = 0; i < 4; i++) stale_until[i] = 0;
     pin_due = NEVER;
+    pin_fill_due = NEVER;
     inval_outstanding = 0;
     flip_cycle = NEVER - 4;
     for (int p = 0; p < NUM_PORTS; p++) drain_until[p] = 0;
@@ -632,6 +703,7 @@ module lgn_cmdq_tb;
         case (cur.words.dw0[7:0])
           OP_PIN: begin
             count_pins++;
+            count_pin(cur);
             if (!pin_answered) fail("PIN retired before its last answer");
             if (csr.pin_status !== pin_outcome(cur))
               fail($sformatf("PIN status %0d, expected %0d", csr.pin_status, pin_outcome(cur)));
@@ -701,12 +773,23 @@ module lgn_cmdq_tb;
             issued_inval = 1'b1;
             count_invals++;
           end else begin
-            if (pin_due != NEVER) fail("PIN issued while one is outstanding");
-            pin_due = cycle + $urandom_range(2, 12);
-            pin_answer = (issues <= cur.pin_walks) ?
-            '{pin_done: 1'b0, status: XS_OK}
-            : cur.pin_final;
-            if (issues > PIN_REISSUES + 1) fail("PIN issued more often than the retry bound");
+            if (pin_due != NEVER || pin_fill_due != NEVER)
+              fail("PIN issued while one is outstanding");
+            if (issues > cur.pin_tries + 1) begin
+              fail("PIN sent again after its last answer");
+            end else begin
+              pin_attempt_t a;
+              a = cur.pin_plan[issues-1];
+              pin_due = cycle + $urandom_range(2, 12);
+              pin_answer = a.answer;
+              pin_left = 1;
+              if (a.fill) begin
+                pin_fill_due = a.fill_first ? $urandom_range(cycle + 1, pin_due) :
+                    pin_due + $urandom_range(0, 10);
+                pin_fill_answer = a.fill_status;
+                pin_left = 2;
+              end
+            end
           end
         end
         if (op.data.kind == COP_INVAL) begin
@@ -727,7 +810,14 @@ module lgn_cmdq_tb;
       end
       if (pin.valid) begin
         pin_due = NEVER;
-        if (issues > cur.pin_walks || issues == PIN_REISSUES + 1) pin_answered = 1'b1;
+        pin_left--;
+      end
+      if (pin_fill.valid) begin
+        pin_fill_due = NEVER;
+        pin_left--;
+      end
+      if ((pin.valid || pin_fill.valid) && pin_left == 0 && issues == cur.pin_tries + 1) begin
+        pin_answered = 1'b1;
       end
 
       // markers
@@ -1103,6 +1193,7 @@ module lgn_cmdq_tb;
     flush_req = 1'b0;
     extra_enable = 1'b0;
     pin.data = '0;
+    pin_fill.data = '0;
     rd.rsp_data = '0;
     wr.rsp_data = '0;
     wr.rsp_tag = '0;
@@ -1184,10 +1275,16 @@ module lgn_cmdq_tb;
         "cmdq: PRGR %0d in order, %0d early, %0d refused, %0d illegal, %0d syncs waiting on a PRGR (%0d also on a resume), %0d behind a second sync",
         count_prgr_order, count_prgr_early, count_prgr_refused, count_prgr_illegal,
         count_prgr_blocked, count_prgr_both, count_prgr_second);
+    $display(
+        "cmdq: PIN from its fill %0d pinned, %0d at the limit (%0d reported before the answer), sent again %0d after a dropped fill and %0d after a stale answer",
+        count_pin_pinned, count_pin_limit, count_pin_fill_first, count_pin_dropped,
+        count_pin_stale);
     if (count_early < 10 || count_errors < 5 || count_pins < 20 || count_syncs < 20 ||
         flushes_done < 2 || count_prgr_order < 20 || count_prgr_early < 10 ||
         count_prgr_refused < 10 || count_prgr_illegal < 2 || count_prgr_blocked < 20 ||
-        count_prgr_both < 5 || count_prgr_second < 10)
+        count_prgr_both < 5 || count_prgr_second < 10 || count_pin_pinned < 3 ||
+        count_pin_limit < 3 || count_pin_fill_first < 3 || count_pin_dropped < 3 ||
+        count_pin_stale < 3)
       fail("too little traffic of some kind");
     if (errors == 0) $display("PASS");
     else begin
