@@ -422,6 +422,9 @@ module lgn_ptw_formal
   logic   [WALK_SLOT_W-1:0] watch_slot;
   logic   [   WAITER_W-1:0] watch_pos;
   logic                     watch_stale;
+  logic                     watch_pin;
+  logic                     watch_filled;
+  logic                     just_loaded;
   logic                     pushed;
   logic                     taken;
   logic                     loaded;
@@ -451,12 +454,32 @@ module lgn_ptw_formal
 
   assume property (@(posedge clk_i) !walk_valid_i || marked(walk_i.req) == pushed);
 
+  // the slot whose first answer was loaded in the cycle before a fill
+  logic                   first_load;
+  logic                   fill_owed;
+  logic [WALK_SLOT_W-1:0] fill_slot;
+  logic                   fill_to_watch;
+
+  assign first_load = u_dut.respond_load && respond_index[u_dut.respond_slot] == '0;
+  assign fill_to_watch = fill_out.valid && watch inside {W_SLOT, W_ANSWER} &&
+      watch_slot == fill_slot;
+
+  always_ff @(posedge clk_i) begin
+    fill_owed   <= rst_ni && first_load;
+    just_loaded <= rst_ni && loaded;
+    if (first_load) begin
+      fill_slot <= WALK_SLOT_W'(u_dut.respond_slot);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       watch <= W_NONE;
       watch_slot <= '0;
       watch_pos <= '0;
       watch_stale <= 1'b0;
+      watch_pin <= 1'b0;
+      watch_filled <= 1'b0;
     end else begin
       unique case (watch)
         W_NONE: begin
@@ -468,6 +491,7 @@ module lgn_ptw_formal
         W_QUEUED: begin
           if (taken) begin
             watch <= W_SLOT;
+            watch_pin <= u_dut.head.req.pin;
             watch_slot <= take_slot;
             watch_pos <= take_pos;
           end
@@ -478,7 +502,7 @@ module lgn_ptw_formal
           end
         end
         W_ANSWER: begin
-          if (rsp_ready_i) begin
+          if (answered && rsp_ready_i) begin
             watch <= W_DONE;
           end
         end
@@ -486,6 +510,9 @@ module lgn_ptw_formal
       endcase
       if (inval_valid_i && watch != W_NONE) begin
         watch_stale <= 1'b1;
+      end
+      if (fill_to_watch) begin
+        watch_filled <= 1'b1;
       end
     end
   end
@@ -512,8 +539,10 @@ module lgn_ptw_formal
       (watch == W_SLOT && u_dut.respond_slot == watch_slot &&
        respond_index[watch_slot] == watch_pos));
 
+  // only a PIN's answer that carries its walk's fill is held, for the cycle after its load
   a_answer_once :
-  assert property (@(posedge clk_i) !initialized || answered == (watch == W_ANSWER));
+  assert property (@(posedge clk_i) !initialized || (answered ? watch == W_ANSWER :
+      (watch != W_ANSWER || (just_loaded && watch_pin))));
 
   // never lost on the way
   a_kept_queue :
@@ -569,12 +598,42 @@ module lgn_ptw_formal
       slots[watch_slot].stale);
 
   // a request that was inside at an invalidation keeps the walker stale and is answered stale
+  // except a PIN whose walk's fill has left
   a_stale_held :
-  assert property (@(posedge clk_i) !initialized || !watch_stale ||
+  assert property (@(posedge clk_i) !initialized || !watch_stale || (watch_pin && watch_filled) ||
       !(watch inside {W_QUEUED, W_SLOT, W_ANSWER}) || sync.ptw_stale);
 
   a_stale_answer :
   assert property (@(posedge clk_i) !initialized || !watch_stale || !answered ||
-      rsp_out.data.stale);
+      rsp_out.data.stale || (watch_pin && watch_filled));
+
+  // a fill follows the first answer of its walk, and carries the pin flag exactly when a PIN
+  // waits on that walk
+  logic pin_waiting;
+
+  always_comb begin
+    pin_waiting = 1'b0;
+    for (int w = 0; w < WAITERS; w++) begin
+      if (WAITER_COUNT_W'(w) < waiter_count[fill_slot] && u_dut.waiters[fill_slot][w].req.pin) begin
+        pin_waiting = 1'b1;
+      end
+    end
+  end
+
+  a_fill_first :
+  assert property (@(posedge clk_i) !initialized || !fill_out.valid || fill_owed);
+
+  a_pin_fill :
+  assert property (@(posedge clk_i) !initialized || !fill_out.valid ||
+      fill_out.data.pin == pin_waiting);
+
+  a_pin_watched :
+  assert property (@(posedge clk_i) !initialized || !fill_to_watch || !watch_pin || watch_stale ||
+      fill_out.data.pin);
+
+  // a PIN's OK answer is fresh exactly when its walk's fill has left
+  a_pin_answer :
+  assert property (@(posedge clk_i) !initialized || !answered || !watch_pin ||
+      rsp_out.data.status != XS_OK || rsp_out.data.stale == !watch_filled);
 
 endmodule

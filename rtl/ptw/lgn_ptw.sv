@@ -68,6 +68,9 @@ module lgn_ptw
   walk_state_e slot_state[WALK_SLOTS];
   logic [WALK_SLOTS-1:0] slot_active;
   logic [WALK_SLOTS-1:0] slot_stale;
+  logic [WALK_SLOTS-1:0] slot_pin;
+  logic [WALK_SLOTS-1:0] slot_filled;
+  tlb_replace_t slot_replace[WALK_SLOTS];
 
   always_comb begin
     for (int i = 0; i < WALK_SLOTS; i++) begin
@@ -433,6 +436,8 @@ module lgn_ptw
   logic respond_last;
   logic respond_stale;
   logic respond_busy;
+  logic fill_sent;
+  logic [SLOT_W-1:0] fill_slot;
   walk_result_t responding;
 
   always_comb begin
@@ -444,6 +449,9 @@ module lgn_ptw
   always_comb begin
     responding = '{
         stale: slot_q[respond_slot].stale,
+        pin: slot_pin[respond_slot],
+        filled: slot_filled[respond_slot],
+        replace: slot_replace[respond_slot],
         fault: slot_q[respond_slot].fault,
         cause: slot_q[respond_slot].cause,
         s1_table_fault: slot_q[respond_slot].s1_table_fault,
@@ -480,20 +488,22 @@ module lgn_ptw
   lgn_ptw_respond #(
       .WALK_SLOTS(WALK_SLOTS)
   ) u_respond (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .inval_i  (inval),
-      .request_i(respond_request),
-      .grant_o  (respond_grant),
-      .slot_o   (respond_slot),
-      .load_o   (respond_load),
-      .walk_i   (responding),
-      .waiter_i (waiters[respond_slot][respond_index[respond_slot]]),
-      .first_i  (respond_index[respond_slot] == '0),
-      .rsp_out  (rsp_out),
-      .fill_out (fill_out),
-      .stale_o  (respond_stale),
-      .busy_o   (respond_busy)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .inval_i    (inval),
+      .request_i  (respond_request),
+      .grant_o    (respond_grant),
+      .slot_o     (respond_slot),
+      .load_o     (respond_load),
+      .walk_i     (responding),
+      .waiter_i   (waiters[respond_slot][respond_index[respond_slot]]),
+      .first_i    (respond_index[respond_slot] == '0),
+      .rsp_out    (rsp_out),
+      .fill_out   (fill_out),
+      .fill_sent_o(fill_sent),
+      .fill_slot_o(fill_slot),
+      .stale_o    (respond_stale),
+      .busy_o     (respond_busy)
   );
 
   // slot registers
@@ -566,6 +576,35 @@ module lgn_ptw
         if (respond_load && respond_grant[i]) begin
           respond_index[i] <= respond_index[i] + 1'b1;
         end
+      end
+    end
+  end
+
+  // a PIN on the walk, and whether the walk's fill has left
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (!rst_ni) begin
+        slot_pin[i] <= 1'b0;
+        slot_filled[i] <= 1'b0;
+      end else if (allocate && free_one[i]) begin
+        slot_pin[i] <= head.req.pin;
+        slot_filled[i] <= 1'b0;
+      end else begin
+        if (attach && attach_one[i] && head.req.pin) begin
+          slot_pin[i] <= 1'b1;
+        end
+        if (fill_sent && fill_slot == SLOT_W'(i)) begin
+          slot_filled[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // the replace hint of the request that started the walk
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < WALK_SLOTS; i++) begin
+      if (allocate && free_one[i]) begin
+        slot_replace[i] <= head.replace;
       end
     end
   end

@@ -62,5 +62,6 @@ bind lgn_ptw lgn_ptw_cover u_cover (
     .s1_misaligned(pte_valid && !pte_err && !u_step.stage2 && !u_step.format_fault &&
                    u_step.misaligned),
     .s2_misaligned(pte_valid && !pte_err && u_step.stage2 && !u_step.format_fault &&
-                   u_step.misaligned)
+                   u_step.misaligned),
+    .pin_on_demand(attach && head.req.pin && (attach_one & slot_pin) == '0)
 );

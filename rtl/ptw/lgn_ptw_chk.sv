@@ -66,7 +66,15 @@ module lgn_ptw_chk
   a_rsp_stale_sticky :
   assert property (rsp_valid && !rsp_ready && rsp_data.stale |=> rsp_data.stale);
   a_rsp_stale_on_inval :
-  assert property (rsp_valid && !rsp_ready && inval |=> rsp_data.stale);
+  assert property (rsp_valid && !rsp_ready && inval &&
+      !(rsp_data.req.pin && rsp_data.status == XS_OK) |=> rsp_data.stale);
+
+  // a PIN's OK answer keeps the stale flag that its walk's fill decided
+  a_rsp_pin_kept :
+  assert property (rsp_valid && !rsp_ready && rsp_data.req.pin && rsp_data.status == XS_OK |=>
+      rsp_data.stale == $past(
+      rsp_data.stale
+  ));
   a_rsp_pin_done :
   assert property (rsp_valid |-> !rsp_data.pin_done && rsp_data.kind == CRSP_XLATE);
 

@@ -4,7 +4,8 @@ module lgn_ptw_cover (
     input logic table_guest_fault,
     input logic update_error,
     input logic s1_misaligned,
-    input logic s2_misaligned
+    input logic s2_misaligned,
+    input logic pin_on_demand
 );
 
   // a stage-2 fault while translating a stage-1 table address
@@ -21,5 +22,9 @@ module lgn_ptw_cover (
 
   cp_s2_misaligned_superpage :
   cover property (@(posedge clk_i) disable iff (!rst_ni) s2_misaligned);
+
+  // a PIN joins a walk that a demand request started
+  cp_pin_on_demand_walk :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pin_on_demand);
 
 endmodule

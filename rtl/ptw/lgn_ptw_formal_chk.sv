@@ -14,6 +14,9 @@ module lgn_ptw_formal_chk
     input logic      rsp_valid,
     input logic      rsp_ready,
     input crsp_t     rsp_data,
+    input logic      answer_valid,
+    input logic      fill_valid,
+    input logic      fill_pin,
     input logic      ptw_stale,
     input logic      queue_busy,
     input logic      queue_stale,
@@ -309,11 +312,12 @@ module lgn_ptw_formal_chk
     T_ANSWER
   } place_e;
 
-  place_e                place       [TAGS];
-  logic   [  SLOT_W-1:0] place_slot  [TAGS];
-  logic   [WAITER_W-1:0] place_pos   [TAGS];
+  place_e                place        [TAGS];
+  logic   [  SLOT_W-1:0] place_slot   [TAGS];
+  logic   [WAITER_W-1:0] place_pos    [TAGS];
   logic   [    TAGS-1:0] place_stale;
 
+  logic   [    TAGS-1:0] place_filled;
   logic   [   TAG_W-1:0] push_tag;
   logic   [   TAG_W-1:0] head_tag;
   logic   [   TAG_W-1:0] load_tag;
@@ -340,13 +344,39 @@ module lgn_ptw_formal_chk
     end
   end
 
+  // the slot whose first answer was loaded in the cycle before a fill
+  logic              first_load;
+  logic              fill_owed;
+  logic [SLOT_W-1:0] fill_slot;
+
+  assign first_load = respond_load && respond_index[respond_slot] == '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fill_owed <= 1'b0;
+    end else begin
+      fill_owed <= first_load;
+    end
+    if (first_load) begin
+      fill_slot <= respond_slot;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       for (int t = 0; t < TAGS; t++) begin
         place[t] <= T_NONE;
       end
-      place_stale <= '0;
+      place_stale  <= '0;
+      place_filled <= '0;
     end else begin
+      if (fill_valid) begin
+        for (int t = 0; t < TAGS; t++) begin
+          if (place[t] inside {T_SLOT, T_ANSWER} && place_slot[t] == fill_slot) begin
+            place_filled[t] <= 1'b1;
+          end
+        end
+      end
       if (inval) begin
         for (int t = 0; t < TAGS; t++) begin
           if (place[t] != T_NONE) begin
@@ -368,6 +398,7 @@ module lgn_ptw_formal_chk
       if (walk_valid) begin
         place[push_tag] <= T_QUEUED;
         place_stale[push_tag] <= walk_req.stale || inval;
+        place_filled[push_tag] <= 1'b0;
       end
     end
   end
@@ -377,6 +408,7 @@ module lgn_ptw_formal_chk
   logic stale_slot;
   logic stale_inside;
   logic stale_queued;
+  logic fresh_pin;
 
   always_comb begin
     kept = 1'b1;
@@ -384,6 +416,7 @@ module lgn_ptw_formal_chk
     stale_slot = 1'b1;
     stale_inside = 1'b0;
     stale_queued = 1'b0;
+    fresh_pin = 1'b0;
     for (int i = 0; i < WALK_SLOTS; i++) begin
       for (int w = 0; w < WAITERS; w++) begin
         logic [TAG_W-1:0] tag;
@@ -413,11 +446,15 @@ module lgn_ptw_formal_chk
       if (place[t] == T_SLOT && place_stale[t] && !slot_q[place_slot[t]].stale) begin
         stale_slot = 1'b0;
       end
-      if (place[t] == T_ANSWER && !(rsp_valid && answer_tag == TAG_W'(t))) begin
+      if (place[t] == T_ANSWER && !(answer_valid && answer_tag == TAG_W'(t))) begin
         kept = 1'b0;
       end
-      if (place[t] != T_NONE && place_stale[t]) begin
+      if (place[t] != T_NONE && place_stale[t] && !(t[TAG_W-1] && place_filled[t])) begin
         stale_inside = 1'b1;
+      end
+      if (t[TAG_W-1] && place[t] inside {T_SLOT, T_ANSWER} && place_slot[t] == fill_slot &&
+          !place_stale[t]) begin
+        fresh_pin = 1'b1;
       end
       if (place[t] == T_QUEUED && place_stale[t]) begin
         stale_queued = 1'b1;
@@ -474,7 +511,24 @@ module lgn_ptw_formal_chk
   else $error("queue reports no stale request while one is queued");
 
   a_stale_answer :
-  assert property (rsp_valid && place_stale[answer_tag] |-> rsp_data.stale)
+  assert property (rsp_valid && place_stale[answer_tag] &&
+      !(rsp_data.req.pin && place_filled[answer_tag]) |-> rsp_data.stale)
   else $error("request inside at an invalidation answered fresh");
+
+  // a fill follows the first answer of its walk, and carries the pin flag exactly when a fresh
+  // PIN waits on that walk
+  a_fill_first :
+  assert property (fill_valid |-> fill_owed)
+  else $error("main-TLB fill without the first answer of a walk");
+
+  a_pin_fill :
+  assert property (fill_valid |-> fill_pin == fresh_pin)
+  else $error("fill pin flag differs from a fresh PIN on its walk");
+
+  // a PIN's OK answer is fresh exactly when its walk's fill has left
+  a_pin_answer :
+  assert property (rsp_valid && rsp_data.req.pin && rsp_data.status == XS_OK |->
+      rsp_data.stale == !place_filled[answer_tag])
+  else $error("PIN answer stale flag differs from its walk's fill");
 
 endmodule

@@ -117,6 +117,9 @@ package lgn_ptw_pkg;
   // what the answer and the fill need of a finished walk
   typedef struct packed {
     logic stale;
+    logic pin;
+    logic filled;
+    tlb_replace_t replace;
     logic fault;
     fault_cause_e cause;
     logic s1_table_fault;

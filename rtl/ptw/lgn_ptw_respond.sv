@@ -17,16 +17,27 @@ module lgn_ptw_respond
     input  logic                                 first_i,
            lgn_stream_if.source                  rsp_out,
            lgn_flow_if.source                    fill_out,
+    output logic                                 fill_sent_o,
+    output logic                [    SLOT_W-1:0] fill_slot_o,
     output logic                                 stale_o,
     output logic                                 busy_o
 );
 
   logic any;
   logic respond_valid;
+  logic respond_hold;
+  logic respond_kept;
+  logic respond_take;
   crsp_t respond_data;
   tlb_entry_t entry;
 
-  assign load_o = any && (!respond_valid || rsp_out.ready);
+  logic fill_load;
+  logic fill_valid;
+  logic [SLOT_W-1:0] fill_slot;
+  tlb_fill_t fill_data;
+
+  assign respond_take = rsp_out.valid && rsp_out.ready;
+  assign load_o = any && (!respond_valid || respond_take);
 
   lgn_rr_arb #(
       .N(WALK_SLOTS)
@@ -55,24 +66,54 @@ module lgn_ptw_respond
       walk_i.s1_global
   );
 
+  // stale flag of the answer
+  logic pin_answer;
+  logic fill_now;
+  logic answer_stale;
+
+  assign pin_answer = waiter_i.req.pin && !walk_i.fault;
+  assign fill_now   = fill_valid && !inval_i && fill_slot == slot_o;
+
+  // a PIN's OK answer is fresh exactly when its walk's fill has left with the pin flag, so the
+  // command queue waits for the main TLB's report only when one will come
+  always_comb begin
+    if (pin_answer && !first_i) begin
+      answer_stale = !(walk_i.filled || fill_now);
+    end else begin
+      answer_stale = walk_i.stale || inval_i;
+    end
+  end
+
   // one answer per waiting request
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       respond_valid <= 1'b0;
-    end else if (load_o) begin
-      respond_valid <= 1'b1;
-    end else if (rsp_out.ready) begin
-      respond_valid <= 1'b0;
+      respond_hold  <= 1'b0;
+      respond_kept  <= 1'b0;
+    end else begin
+      respond_hold <= load_o && fill_load && waiter_i.req.pin;
+      if (load_o) begin
+        respond_valid <= 1'b1;
+        respond_kept  <= pin_answer && !fill_load;
+      end else begin
+        if (respond_take) begin
+          respond_valid <= 1'b0;
+        end
+        if (respond_hold) begin
+          respond_kept <= 1'b1;
+        end
+      end
     end
   end
 
-  // an answer waiting for the router still turns stale on an invalidation
+  // an answer waiting for the router still turns stale on an invalidation, except a PIN's OK
+  // answer once its fill has been sent or dropped
   always_ff @(posedge clk_i) begin
     if (load_o) begin
       respond_data <= '{
           kind: CRSP_XLATE,
           req: waiter_i.req,
-          stale: walk_i.stale || inval_i,
+          stale: answer_stale,
           status: walk_i.fault ? XS_FAULT : XS_OK,
           entry: walk_i.fault ? tlb_entry_t'('0) : entry,
           cause: walk_i.fault ? walk_i.cause : CAUSE_NONE,
@@ -85,19 +126,17 @@ module lgn_ptw_respond
           pin_done: 1'b0,
           inval: inval_t'('0)
       };
-    end else if (inval_i) begin
+    end else if (inval_i && !respond_kept) begin
       respond_data.stale <= 1'b1;
     end
   end
 
-  assign rsp_out.valid = respond_valid;
-  assign rsp_out.data  = respond_data;
+  // a PIN answer that carries its walk's fill is held for one cycle, until an invalidation can
+  // no longer drop that fill
+  assign rsp_out.valid = respond_valid && !respond_hold;
+  assign rsp_out.data = respond_data;
 
   // main-TLB fill with the first answer of a fresh walk
-  logic fill_load;
-  logic fill_valid;
-  tlb_fill_t fill_data;
-
   assign fill_load = load_o && first_i && !walk_i.fault && !walk_i.stale && !inval_i;
 
   always_ff @(posedge clk_i) begin
@@ -110,13 +149,21 @@ module lgn_ptw_respond
 
   always_ff @(posedge clk_i) begin
     if (fill_load) begin
-      fill_data <= '{entry: entry, ctx_idx: walk_i.ctx_idx, pin: 1'b0, replace: '0};
+      fill_data <= '{
+          entry: entry,
+          ctx_idx: walk_i.ctx_idx,
+          pin: walk_i.pin,
+          replace: walk_i.replace
+      };
+      fill_slot <= slot_o;
     end
   end
 
   // an invalidation in the cycle of the fill drops it, as it drops every queued fill
   assign fill_out.valid = fill_valid && !inval_i;
   assign fill_out.data = fill_data;
+  assign fill_sent_o = fill_out.valid;
+  assign fill_slot_o = fill_slot;
 
   assign stale_o = respond_valid && respond_data.stale;
   assign busy_o = respond_valid || fill_valid;

@@ -182,6 +182,7 @@ module lgn_ptw_tb #(
     longint push_cycle;
     longint stale_cycle;
     longint atomic_errors;
+    bit pin_filled;
   } pending_t;
 
   pending_t pending[longint unsigned];
@@ -204,11 +205,19 @@ module lgn_ptw_tb #(
   crsp_t answers[longint unsigned];
   crsp_t fresh_ok[$];
   crsp_t all_ok[$];
+  crsp_t fresh_pin_ok[$];
+  bit replace_seen[string];
+  int pins_inside = 0;
+  int pin_fresh_answers = 0;
+  int pin_stale_answers = 0;
 
   function automatic walk_req_t make_request(ctx_t ctx, longint unsigned vpn, bit write, bit exec,
-                                             bit priv, bit prefetch = 0, bit stale = 0);
+                                             bit priv, bit prefetch = 0, bit stale = 0,
+                                             bit pin = 0);
     walk_req_t request;
     request = '0;
+    request.req.pin = pin;
+    request.replace = tlb_replace_t'($urandom);
     request.req.port = PORT_W'(next_id);
     request.req.req.slot = MB_IDX_W'(next_id >> 2);
     request.req.req.did = next_id[15:0];
@@ -285,7 +294,9 @@ module lgn_ptw_tb #(
 
   always @(negedge clk) rsp.ready <= ($urandom_range(99) < ready_percent);
 
+  // a PIN whose walk's fill has left is no longer held by a later invalidation
   function automatic bit held_at_inval(pending_t entry, longint accept_cycle);
+    if (entry.pin_filled) return 0;
     if (entry.request.stale) return 1;
     foreach (inval_cycles[i]) begin
       if (inval_cycles[i] >= entry.push_cycle && inval_cycles[i] < accept_cycle) return 1;
@@ -325,12 +336,25 @@ module lgn_ptw_tb #(
     if (got.req != entry.request.req) fail($sformatf("request %0d: req field changed", id));
     if (got.kind != CRSP_XLATE || got.pin_done)
       fail($sformatf("request %0d: kind or pin_done", id));
+    if (entry.request.req.pin) pins_inside--;
     if (got.ctx_stall != entry.request.ctx.stall || got.ctx_suppress != entry.request.ctx.suppress ||
         got.ctx_pide != entry.request.ctx.pide || got.ctx_pre != entry.request.ctx.pre) begin
       fail($sformatf("request %0d: context fields", id));
     end
     stale_expected = held_at_inval(entry, cycle);
-    if (got.stale != stale_expected && !(inval_at(cycle) && got.stale)) begin
+    if (entry.request.req.pin && got.status == XS_OK) begin
+      // a PIN's OK answer is fresh exactly when a pinned fill left while it was inside
+      if (got.stale == entry.pin_filled)
+        fail(
+            $sformatf(
+            "PIN %0d: stale %0b after %0s pinned fill", id, got.stale, entry.pin_filled ? "a" : "no"
+            ));
+      if (got.stale && !stale_expected)
+        fail($sformatf("PIN %0d: stale answer without an invalidation", id));
+      if (!got.stale) fresh_pin_ok.push_back(got);
+      if (got.stale) pin_stale_answers++;
+      else pin_fresh_answers++;
+    end else if (got.stale != stale_expected && !(inval_at(cycle) && got.stale)) begin
       fail($sformatf("request %0d: stale %0b expected %0b", id, got.stale, stale_expected));
     end
     if (got.stale) answered_stale++;
@@ -383,7 +407,8 @@ module lgn_ptw_tb #(
         fail($sformatf("request %0d: answered before its accessed/dirty update", id));
       end
       all_ok.push_back(got);
-      if (!got.stale && !inval_at(cycle)) fresh_ok.push_back(got);
+      replace_seen[$sformatf("%h %h", got.entry, entry.request.replace)] = 1;
+      if (!got.stale && !inval_at(cycle) && !entry.request.req.pin) fresh_ok.push_back(got);
     end
   endtask
 
@@ -408,11 +433,16 @@ module lgn_ptw_tb #(
             request: walk.data,
             push_cycle: cycle,
             stale_cycle: walk.data.stale ? cycle : -1,
-            atomic_errors: atomic_errors
+            atomic_errors: atomic_errors,
+            pin_filled: 0
         };
       end
+      if (fill.valid) begin
+        fills.push_back(fill.data);
+        if (fill.data.pin)
+          foreach (pending[id]) if (pending[id].request.req.pin) pending[id].pin_filled = 1;
+      end
       if (rsp.valid && rsp.ready) check_response(rsp.data);
-      if (fill.valid) fills.push_back(fill.data);
       if (perf.walk_start) walk_starts++;
       if (perf.walk_read) walk_reads++;
     end
@@ -537,6 +567,7 @@ module lgn_ptw_tb #(
 
   // helpers for the tests
   task automatic send(walk_req_t request);
+    if (request.req.pin) pins_inside++;
     send_queue.push_back(request);
     unanswered++;
   endtask
@@ -571,9 +602,31 @@ module lgn_ptw_tb #(
       foreach (fills[i]) if (fills[i].entry == fresh_ok[j].entry) found = 1;
       if (!found) fail($sformatf("fresh answer %p never filled", fresh_ok[j].entry));
     end
+    foreach (fills[i]) begin
+      if (!replace_seen.exists($sformatf("%h %h", fills[i].entry, fills[i].replace)))
+        fail($sformatf("fill of %p with a replace hint of no request", fills[i].entry));
+    end
+
+    // one pinned fill for each fresh PIN answer, and none other
+    foreach (fresh_pin_ok[j]) begin
+      int found;
+      found = -1;
+      foreach (fills[i]) begin
+        if (found < 0 && fills[i].pin && fills[i].entry == fresh_pin_ok[j].entry) found = i;
+      end
+      if (found < 0)
+        fail($sformatf("fresh PIN answer %p without a pinned fill", fresh_pin_ok[j].entry));
+      else fills.delete(found);
+    end
+    foreach (fills[i]) begin
+      if (fills[i].pin)
+        fail($sformatf("pinned fill of %p without a fresh PIN answer", fills[i].entry));
+    end
     fills.delete();
     fresh_ok.delete();
     all_ok.delete();
+    fresh_pin_ok.delete();
+    replace_seen.delete();
   endtask
 
   task automatic expect_reads(string name, int want);
@@ -599,6 +652,9 @@ module lgn_ptw_tb #(
     fills.delete();
     fresh_ok.delete();
     all_ok.delete();
+    fresh_pin_ok.delete();
+    replace_seen.delete();
+    pins_inside = 0;
     rst_n = 1'b1;
     @(posedge clk);
   endtask
@@ -618,6 +674,8 @@ module lgn_ptw_tb #(
           answered, answered_ok, answered_stale, causes[CAUSE_S1_PAGE_FAULT],
           causes[CAUSE_GUEST_PAGE_FAULT], table_faults, causes[CAUSE_ACCESS_FAULT],
           compare_failures);
+      $display("PIN answers: %0d fresh with a pinned fill, %0d stale", pin_fresh_answers,
+               pin_stale_answers);
       $display("PASS");
     end else begin
       $display("FAIL %0d errors", errors);

@@ -936,20 +936,26 @@ task automatic test_random(int requests, int contexts);
     vpn = vpns[c][$urandom_range(vpns[c].size()-1)];
     vpn += $urandom_range(3) ? 0 : $urandom_range(3);
     kind = $urandom_range(2);
-    send(make_request(
-         ctxs[c],
-         vpn,
-         kind == 1,
-         kind == 2,
-         $urandom_range(
-             1
-         ),
-         $urandom_range(
-             9
-         ) == 0,
-         $urandom_range(
-             19) == 0
-         ));
+
+    // one PIN at a time, as the command queue sends them
+    if (pins_inside == 0 && $urandom_range(11) == 0) begin
+      send(make_request(ctxs[c], vpn, kind == 1, 0, 0, 0, $urandom_range(19) == 0, 1));
+    end else begin
+      send(make_request(
+           ctxs[c],
+           vpn,
+           kind == 1,
+           kind == 2,
+           $urandom_range(
+               1
+           ),
+           $urandom_range(
+               9
+           ) == 0,
+           $urandom_range(
+               19) == 0
+           ));
+    end
     if ($urandom_range(99) == 0) begin
       fork
         invalidate($urandom_range(1) ? INV_CTX : INV_VMID, ctxs[c].vmid);
@@ -983,6 +989,132 @@ task automatic test_reset();
   check_fills();
 endtask
 
+// the pin flag and replace hint of fills, and the stale flag of a PIN's answer
+function automatic int pinned_fills();
+  int count;
+  count = 0;
+  foreach (fills[i]) if (fills[i].pin) count++;
+  return count;
+endfunction
+
+task automatic expect_pin_fill(string name, int want_fills, int want_pinned,
+                               tlb_replace_t want_replace);
+  if (fills.size() != want_fills || pinned_fills() != want_pinned) begin
+    fail($sformatf(
+         "%s: %0d fills, %0d pinned, expected %0d and %0d",
+         name,
+         fills.size(),
+         pinned_fills(),
+         want_fills,
+         want_pinned
+         ));
+  end else if (want_fills != 0 && fills[0].replace != want_replace) begin
+    fail($sformatf("%s: replace hint %p, expected %p", name, fills[0].replace, want_replace));
+  end
+endtask
+
+task automatic expect_answer(string name, walk_req_t request, bit want_stale);
+  longint unsigned id;
+  id = request_id(request.req);
+  if (!answers.exists(id)) fail($sformatf("%s: no answer", name));
+  else if (answers[id].status != XS_OK || answers[id].stale != want_stale)
+    fail($sformatf(
+         "%s: status %0d stale %0b, expected OK and stale %0b",
+         name,
+         answers[id].status,
+         answers[id].stale,
+         want_stale
+         ));
+endtask
+
+task automatic test_pin();
+  ctx_t ctx;
+  walk_req_t pin;
+  walk_req_t demand;
+  ctx = new_ctx(MODE_S1, 1, 0, 0);
+  for (int i = 0; i < 8; i++) map_page(ctx, (64'hc0 + i) << 18, 0, 0);
+  latency_min = 20;
+  latency_max = 30;
+
+  // a PIN's own walk, and a demand walk beside it
+  clear_counts();
+  pin = make_request(ctx, 64'hc0 << 18, 0, 0, 0, 0, 0, 1);
+  send(pin);
+  drain();
+  expect_answer("PIN alone", pin, 0);
+  expect_pin_fill("PIN alone", 1, 1, pin.replace);
+  check_fills();
+  demand = make_request(ctx, 64'hc1 << 18, 0, 0, 0);
+  send(demand);
+  drain();
+  expect_pin_fill("demand alone", 1, 0, demand.replace);
+  check_fills();
+
+  // a PIN that joins a demand walk, and a demand request that joins a PIN's walk
+  clear_counts();
+  demand = make_request(ctx, 64'hc2 << 18, 1, 0, 0);
+  pin = make_request(ctx, 64'hc2 << 18, 1, 0, 0, 0, 0, 1);
+  send(demand);
+  send(pin);
+  drain();
+  if (walk_starts != 1) fail($sformatf("PIN behind a demand request took %0d walks", walk_starts));
+  expect_answer("PIN on a demand walk", pin, 0);
+  expect_pin_fill("PIN on a demand walk", 1, 1, demand.replace);
+  check_fills();
+  clear_counts();
+  pin = make_request(ctx, 64'hc3 << 18, 0, 0, 0, 0, 0, 1);
+  demand = make_request(ctx, 64'hc3 << 18, 0, 0, 0);
+  send(pin);
+  send(demand);
+  drain();
+  if (walk_starts != 1) fail($sformatf("demand behind a PIN took %0d walks", walk_starts));
+  expect_answer("demand on a PIN walk", pin, 0);
+  expect_pin_fill("demand on a PIN walk", 1, 1, pin.replace);
+  check_fills();
+
+  // a PIN whose walk goes stale gets no fill and a stale answer
+  pin = make_request(ctx, 64'hc4 << 18, 0, 0, 0, 0, 0, 1);
+  send(pin);
+  repeat (12) @(posedge clk);
+  invalidate(INV_VMID, ctx.vmid);
+  drain();
+  expect_answer("PIN on a stale walk", pin, 1);
+  expect_pin_fill("PIN on a stale walk", 0, 0, '0);
+  check_fills();
+
+  // an invalidation after the fill of a demand walk leaves the attached PIN's answer fresh
+  ready_percent = 0;
+  demand = make_request(ctx, 64'hc5 << 18, 0, 0, 0);
+  pin = make_request(ctx, 64'hc5 << 18, 0, 0, 0, 0, 0, 1);
+  send(demand);
+  send(pin);
+  while (fills.size() == 0) @(posedge clk);
+  repeat (4) @(posedge clk);
+  invalidate(INV_VMID, ctx.vmid);
+  ready_percent = 100;
+  drain();
+  expect_answer("PIN after its fill and an invalidation", pin, 0);
+  expect_pin_fill("PIN after its fill and an invalidation", 1, 1, demand.replace);
+  check_fills();
+
+  // the same with the PIN first, held in the answer register
+  ready_percent = 0;
+  pin = make_request(ctx, 64'hc6 << 18, 0, 0, 0, 0, 0, 1);
+  demand = make_request(ctx, 64'hc6 << 18, 0, 0, 0);
+  send(pin);
+  send(demand);
+  while (fills.size() == 0) @(posedge clk);
+  repeat (4) @(posedge clk);
+  invalidate(INV_VMID, ctx.vmid);
+  ready_percent = 100;
+  drain();
+  expect_answer("PIN held after its fill", pin, 0);
+  expect_pin_fill("PIN held after its fill", 1, 1, pin.replace);
+  check_fills();
+  latency_min = 2;
+  latency_max = 12;
+endtask
+
 task automatic run_tests();
   test_modes();
   $display("modes done at %0d", cycle);
@@ -996,6 +1128,7 @@ task automatic run_tests();
   $display("accessed/dirty done at %0d", cycle);
   test_concurrent();
   test_merge();
+  test_pin();
   $display("concurrency and merging done at %0d", cycle);
   test_stale();
   $display("stale done at %0d", cycle);

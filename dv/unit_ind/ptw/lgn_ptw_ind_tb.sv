@@ -546,13 +546,14 @@ module lgn_ptw_ind_tb;
     end
   endfunction
 
-  // a fill is legal for a fresh request with the same translation that saw no invalidation yet
+  // a fill is legal for a fresh request with the same translation and replace hint that saw no
+  // invalidation yet
   function automatic bit fill_legal(tlb_fill_t f, int unsigned at);
     foreach (requests[i]) begin
       request_t r = requests[i];
       bit hit_inval = 0;
       if (r.req.stale || r.want.status != XS_OK || r.issue > at) continue;
-      if (r.req.ctx_idx != f.ctx_idx) continue;
+      if (r.req.ctx_idx != f.ctx_idx || r.req.replace != f.replace) continue;
       if (!entry_matches(f.entry, r.want.entry, 1)) continue;
       foreach (inval_cycles[k])
       if (inval_cycles[k] > r.issue && inval_cycles[k] < at) hit_inval = 1;
@@ -712,6 +713,8 @@ module lgn_ptw_ind_tb;
         f.fill  = fill_out.data;
         f.cycle = cycle;
         fills.push_back(f);
+        if (fill_out.data.pin)
+          fail($sformatf("pin flag on a fill with no PIN sent: %p", fill_out.data));
         if (!fill_legal(fill_out.data, cycle))
           fail($sformatf("fill without a fresh successful walk: %p", fill_out.data));
       end
@@ -818,8 +821,9 @@ module lgn_ptw_ind_tb;
       // hold the head back while its port and slot still has a request inside, because a
       // miss-buffer entry sends its next request only after the port accepted the last answer
       walk_in.valid <= 1'b0;
-      if (walk_queue.size() > 0 && open_requests() < MAX_OPEN &&
-          find_request(walk_queue[0].req) < 0) begin
+      if (walk_queue.size() > 0 && open_requests() < MAX_OPEN && find_request(
+              walk_queue[0].req
+          ) < 0) begin
         walk_in.valid <= 1'b1;
         walk_in.data  <= walk_queue.pop_front();
       end
@@ -856,6 +860,7 @@ module lgn_ptw_ind_tb;
     w.req.req.access.priv = priv;
     w.ctx = ctxs[ci];
     w.ctx_idx = CTX_IDX_W'(ci);
+    w.replace = tlb_replace_t'($urandom);
     return w;
   endfunction
 
