@@ -248,8 +248,10 @@ them in that order, so a marker never overtakes a response accepted
 before it. The outcome of a page request (its port, whether the context
 stage passed it, and its stale flag) goes to the page-request unit from
 the same register, in the cycle in which a port would have seen it. The
-router also tells that unit in every cycle in which an invalidation
-marker leaves the register. Neither can be refused.
+answer to a PIN goes to the command queue in the same way, with its
+completion flag, stale flag and status. The router also tells the
+page-request unit in every cycle in which an invalidation marker leaves
+the register. None of these can be refused.
 
 A demand translation that ends in a stage-1 or guest page fault on a
 context with PRE set writes no fault record and never stalls, whatever
@@ -545,7 +547,10 @@ the table-page array translated it. A failed compare puts the slot back
 in a read state at the changed PTE. At the end of a walk
 the walker answers every attached request, each checked for permission
 on its own, queues the main-TLB fill and fills the walk cache. A walk
-whose requests are stale fills nothing. Before a fault response leaves,
+whose requests are stale fills nothing. The fill carries the replace
+hint of the request that started the walk, and its pin flag is set when
+a PIN is among the requests the walk answers, whether the PIN started
+the walk or joined it. Before a fault response leaves,
 the walker asks the fault queue for a record slot and learns in the same
 cycle whether the transaction stalls or terminates. Each attached
 request keeps the STALL, SUPPRESS, PIDE and PRE bits of its own context,
@@ -567,11 +572,24 @@ A walker queue of up to 1,024 payload bits is held in flops. A larger
 one keeps its last entry in flops and the others in 64-bit lanes of
 single-port RAM through the RAM wrapper, which maps a lane of up to 64
 rows onto a 64 x 64 register-file macro used with one address. The
-shipped queue of 65 entries of 220 bits takes four such macros.
+shipped queue of 65 entries of 227 bits takes four such macros.
 
 A guest-page fault keeps its whole guest page in the walk slot (52
 bits), so the record holds the address beyond the range of the stage-2
 format as well.
+
+The stale flag of a PIN's OK answer follows the walk's fill rather than
+the invalidations, so that the command queue waits for the main TLB's
+report of the fill exactly when one will come. The fill leaves the cycle
+after the walk's first answer is loaded, unless an invalidation arrives
+in that cycle, and each slot keeps a flag that it has left. A PIN's
+answer loaded after that cycle is fresh exactly when the flag is set. A
+PIN's answer that carries the fill itself is held in the answer
+register for one cycle, so that an invalidation that drops the fill
+also marks the answer stale. Once that decision is made, a later
+invalidation no longer changes the answer, which holds no translation
+for anyone. A PIN's answer therefore never counts towards
+``ptw_stale`` after its fill has left.
 
 The PTE stage names its slot by a one-hot select registered from the
 read response's tag, and reads the slot's state, key and stale flag in
@@ -596,6 +614,20 @@ in one read, and runs them one at a time. A read stops at the tail, at
 the end of the ring and at the end of a 4 KiB page (256 commands), so no
 walker-port read crosses a page. Invalidations are sent into the pipeline, PIN uses
 the command queue's credit, and RESUME goes straight to the named TBU.
+
+A PIN that hits in the main TLB ends with the answer of that stage
+(``pin_done`` set, status OK or PIN_LIMIT), and a FAULT answer ends it
+with PIN_STATUS FAULT. A fresh OK answer from the walker means that the
+walk's fill carries the pin flag, and the PIN then ends with the main
+TLB's report of that fill: PINNED gives OK and LIMIT gives LIMIT. The
+report can arrive before the answer, so it is kept while the PIN
+executes. A stale answer, or a report that the fill was dropped by an
+invalidation, sends the PIN again. There is no bound on these repeats,
+because each one needs an invalidation or a quiesce flush to pass the
+main TLB after the PIN entered the context stage. The queue executes
+one command at a time and a quiesce waits for the command in execution,
+so neither happens while a PIN executes, and a bound could only end a
+PIN on a mapped page with FAULT.
 PRGR is registered, offered to the page-request unit for one cycle and
 retired in that cycle, whether the unit placed the response or refused
 it. A refusal pulses ``prgr_full`` to the register block, so a port that
