@@ -207,7 +207,8 @@ module lgn_ptw_tb #(
   crsp_t all_ok[$];
   crsp_t fresh_pin_ok[$];
   bit replace_seen[string];
-  int pins_inside = 0;
+  // PINs inside by context, at most one each, so that a pinned fill names its PIN
+  int pins_inside[longint unsigned];
   int pin_fresh_answers = 0;
   int pin_stale_answers = 0;
 
@@ -336,7 +337,7 @@ module lgn_ptw_tb #(
     if (got.req != entry.request.req) fail($sformatf("request %0d: req field changed", id));
     if (got.kind != CRSP_XLATE || got.pin_done)
       fail($sformatf("request %0d: kind or pin_done", id));
-    if (entry.request.req.pin) pins_inside--;
+    if (entry.request.req.pin) pins_inside[entry.request.ctx.vmid]--;
     if (got.ctx_stall != entry.request.ctx.stall || got.ctx_suppress != entry.request.ctx.suppress ||
         got.ctx_pide != entry.request.ctx.pide || got.ctx_pre != entry.request.ctx.pre) begin
       fail($sformatf("request %0d: context fields", id));
@@ -440,7 +441,10 @@ module lgn_ptw_tb #(
       if (fill.valid) begin
         fills.push_back(fill.data);
         if (fill.data.pin)
-          foreach (pending[id]) if (pending[id].request.req.pin) pending[id].pin_filled = 1;
+          foreach (pending[id]) begin
+            if (pending[id].request.req.pin && pending[id].request.ctx.vmid == fill.data.entry.vmid)
+              pending[id].pin_filled = 1;
+          end
       end
       if (rsp.valid && rsp.ready) check_response(rsp.data);
       if (perf.walk_start) walk_starts++;
@@ -567,7 +571,11 @@ module lgn_ptw_tb #(
 
   // helpers for the tests
   task automatic send(walk_req_t request);
-    if (request.req.pin) pins_inside++;
+    if (request.req.pin) begin
+      if (pins_inside.exists(request.ctx.vmid) && pins_inside[request.ctx.vmid] != 0)
+        fail("testbench sent a second PIN of one context");
+      pins_inside[request.ctx.vmid] = 1;
+    end
     send_queue.push_back(request);
     unanswered++;
   endtask
@@ -654,7 +662,7 @@ module lgn_ptw_tb #(
     all_ok.delete();
     fresh_pin_ok.delete();
     replace_seen.delete();
-    pins_inside = 0;
+    pins_inside.delete();
     rst_n = 1'b1;
     @(posedge clk);
   endtask

@@ -937,8 +937,12 @@ task automatic test_random(int requests, int contexts);
     vpn += $urandom_range(3) ? 0 : $urandom_range(3);
     kind = $urandom_range(2);
 
-    // one PIN at a time, as the command queue sends them
-    if (pins_inside == 0 && $urandom_range(11) == 0) begin
+    // one PIN of a context at a time, so that no two PINs share a walk
+    if (!(pins_inside.exists(
+            ctxs[c].vmid
+        ) && pins_inside[ctxs[c].vmid] != 0) && $urandom_range(
+            7
+        ) == 0) begin
       send(make_request(ctxs[c], vpn, kind == 1, 0, 0, 0, $urandom_range(19) == 0, 1));
     end else begin
       send(make_request(
