@@ -1366,8 +1366,9 @@ issue stage that holds the entry chosen from the table in the cycle
 before.
 
 A hit is free to issue when no earlier transaction holds it back. For
-a read this means that no earlier read with its ARID is waiting in the
-table or in the AR issue stage. For a write it means that every earlier
+a read this means that no earlier read with its ARID is held in the
+table (waiting for its translation or its turn, or sending its local
+error response) or in the AR issue stage. For a write it means that every earlier
 write has been issued downstream or terminated, and that the AW issue
 stage is empty. A hit that is free to issue takes the downstream
 address register in its handshake cycle, whatever the AR issue stage
@@ -1383,9 +1384,13 @@ in the cycle after that handshake, or later only while the downstream
 address register is full. A handshake in a cycle in which the register
 has no room does not hold AxREADY low. The answer of a main-TLB hit
 that arrives in a cycle with a handshake on its channel enters the
-issue stage instead of taking the register. Under a hit in every cycle
-while table entries are ready, a channel therefore takes an address in
-every second cycle.
+issue stage instead of taking the register. An answer that cannot take
+the register in its arrival cycle, because the channel chose or holds
+another entry or because of a handshake, holds AxREADY low from the
+next cycle until it has taken the register. It therefore takes at most
+2 cycles more than alone, or more only while the downstream address
+register is full. Under a hit in every cycle while table entries are
+ready, a channel takes an address in every second cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1399,10 +1404,9 @@ every second cycle.
        because on AW the staged write is earlier in AW order).
    * - Main-TLB hit
      - At most 10 cycles (see `Targets`_ for the budget). An answer that
-       arrives in the cycle its channel chooses another ready entry
-       waits for that entry and takes 2 cycles more than alone. An
-       answer that arrives in a cycle with an address handshake on its
-       channel enters the issue stage and takes at most 2 cycles more.
+       arrives in the cycle its channel chooses another ready entry, or
+       in a cycle with an address handshake on its channel, takes at
+       most 2 cycles more than alone.
        A miss whose request meets a queued prefetch in the miss
        buffer's request register is sent one cycle later.
 
@@ -1424,12 +1428,15 @@ handshakes, whatever their IDs, because W data follows AW order and the
 port holds no write data. Write translations are requested in parallel,
 so several write misses walk at the same time.
 
-A transaction is bound to its translation when it becomes eligible to
-issue downstream (at the head of its ID order, and for a write at the
-head of AW order). A hit that is free to issue is bound in its
-handshake cycle. A table entry is bound as it enters the issue stage
-and stays counted in that epoch while it waits there, also when a flip
-marker arrives before it takes the downstream address register. The R beats and B responses of downstream
+A transaction is bound to its translation when it is chosen to issue
+downstream, which needs it to be at the head of its ID order, and for a
+write at the head of AW order. A hit that is free to issue is bound in
+its handshake cycle. A table entry is bound as it enters the issue
+stage, or as a main-TLB answer takes the register without the stage,
+and stays counted in that epoch while it waits in the stage, also when
+a flip marker arrives before it takes the downstream address register.
+A table entry that holds a translation and has not been chosen is not
+bound. The R beats and B responses of downstream
 transactions are returned upstream unchanged. Read data of different
 IDs may interleave upstream as it does downstream.
 
@@ -1450,8 +1457,11 @@ Outstanding limits
        or their B response (reads and writes together)
      - 32
 
-A transaction that hits and can issue at once needs no miss-buffer
-entry. A port holds AWREADY and ARREADY low when it could not store one
+A transaction holds one of the 32 places from its handshake until its
+last R beat, its B response or the end of its local error response,
+so a transaction that waits in the table or in an issue stage already
+has its place when it is issued. A transaction that hits and can issue
+at once needs no miss-buffer entry. A port holds AWREADY and ARREADY low when it could not store one
 more transaction within these limits, and while quiesce is requested or
 granted (see `Power and Q-channel`_). A prefetch is sent only when a
 miss-buffer entry is free.
@@ -1916,11 +1926,14 @@ that allows the access, the lowest such way in the main TLB. An entry
 whose D bit is clear does not allow a write. When a write's lookup
 matches only entries that lack D, the fill of its walk overwrites the
 matched entry instead of taking a replacement victim, and a pinned
-entry stays pinned. So a page that is read (or prefetched) before it is
-written ends with one dirty entry after the write's walk, and later
-writes to the page hit it. In the main TLB the fill takes the replacement
-victim instead when the matched way was unpinned at the lookup and has
-been pinned since. Invalidation is unchanged: every matching entry is
+entry stays pinned without taking a second pin. So a page that is read
+(or prefetched) before it is written ends with one dirty entry after
+the write's walk, and later writes to the page hit it. In the main TLB
+and the superpage array the fill overwrites the matched entry only when
+it belongs in the same array and set, that is when the walk gives the
+page size of the matched entry, and it takes the replacement victim
+instead when the matched entry was unpinned at the lookup and has been
+pinned since. Invalidation is unchanged: every matching entry is
 removed.
 
 Commands and SYNC
@@ -1980,13 +1993,18 @@ superpage entry is pinned. A pinned entry is removed only by an
 invalidation that covers it (INVAL_ALL included) or by a quiesce in
 invalidate mode.
 
-A PIN whose lookup hits in the main TLB pins the entry it hit and
-completes. A PIN that misses goes to the walker like a demand miss,
-and may share a walk with demand requests of the same page and access
-type. The fill of that walk is written pinned, the pin limits are
+The command queue sends a PIN into the pipeline only when no TLB
+invalidation is active in the main TLB, scan included, so that the
+scan of an earlier invalidation cannot remove the entry after it has
+been pinned. A PIN whose lookup hits in the main TLB pins the entry it
+hit and completes. A PIN that misses goes to the walker like a demand
+miss, and may share a walk with demand requests of the same page and
+access type. When the PIN's own permission checks pass on the walk's
+result, the fill of that walk is written pinned, the pin limits are
 checked as it is written, and the PIN completes when the fill has been
 written. That fill is never dropped for a full fill queue, so no other
-fill can evict the page between its walk and its pin.
+fill can evict the page between its walk and its pin. A PIN whose
+checks fail ends with FAULT and pins nothing.
 
 A PIN is sent again when its walk's answer is stale, or when its fill
 is dropped because an invalidation or a quiesce flush passed the main
@@ -2008,9 +2026,10 @@ fault.
        context or BARE directory mode, where nothing is pinned.
    * - 1 LIMIT
      - The set already holds two pinned ways, or eight superpage entries
-       are already pinned, when the entry is pinned at the lookup or at
-       its fill. The entry is not pinned, though it may be filled as an
-       ordinary entry.
+       are already pinned, when the entry would add a pin at the lookup
+       or at its fill. The entry is not pinned, though it may be filled
+       as an ordinary entry. A fill that overwrites a pinned entry of
+       its own page adds no pin (see `TLB model`_).
    * - 2 FAULT
      - The translation faulted, including directory OFF, FAULT_ALL and
        every context fault. No fault record is written.
@@ -2735,8 +2754,8 @@ accept every order.
        hit in its lookup cycle.
    * - PIN and a demand walk of the same page
      - A PIN may attach to a demand walk, and a demand request to the
-       PIN's walk. Either way the walk's fill is written pinned and
-       answers every request on the walk.
+       PIN's walk. Either way the walk answers every request on it, and
+       its fill is written pinned when the PIN's own checks pass.
    * - Demand miss and a prefetch for one page
      - The demand waits on the prefetch's miss-buffer entry. If the
        prefetch is dropped, faults or does not allow the access, the
