@@ -106,6 +106,12 @@ package lgn_pkg;
 
   // power
   localparam int unsigned HYST_W = 8;
+  // Every enable stays on this many cycles once rst_ni is high and once the Q-channel hold ends.
+  // One covers the edge that ends reset, at which the TBU's run flop and the page-request unit's
+  // ready flops leave their reset values. No flop of an idle unit has to change later, or at the
+  // end of a hold.
+  localparam int unsigned WAKE_CYCLES = 1;
+  localparam int unsigned WAKE_W = $clog2(WAKE_CYCLES + 1);
 
   // requesters on the walker port (ARID/AWID)
   // the command queue's ID also carries SYNC MSIs, the fault queue's its MSIs

@@ -42,6 +42,9 @@ module lgn_pwr_ctrl
   logic drained;
   logic deny;
   logic busy_q;
+  logic hold_end;
+  logic [WAKE_W-1:0] wake_count;
+  logic wake;
 
   lgn_sync #(
       .STAGES     (2),
@@ -70,7 +73,17 @@ module lgn_pwr_ctrl
     assign hyst_running[unit] = (hyst_count[unit] != '0);
   end
 
-  assign clk_en_o = (!rst_ni) ? '1 : (active | hyst_running);
+  // start-up count after reset and after a hold, apart from IDLE_HYST
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || hold_end) begin
+      wake_count <= WAKE_W'(WAKE_CYCLES);
+    end else if (wake_count != '0) begin
+      wake_count <= wake_count - 1'b1;
+    end
+  end
+
+  assign wake = (wake_count != '0);
+  assign clk_en_o = (!rst_ni) ? '1 : (active | hyst_running | {NUM_GATED{wake}});
   assign perf.gated_idle = (clk_en_o == '0);
 
   // quiesce handshake
@@ -110,6 +123,10 @@ module lgn_pwr_ctrl
       default: state_next = Q_RUN;
     endcase
   end
+
+  // the hold ends as the state goes to run or denied
+  assign hold_end = tbu_hold_o && (state_next != Q_DRAIN) && (state_next != Q_FLUSH) &&
+      (state_next != Q_STOPPED);
 
   // the handshake outputs are registered copies of the next state
   always_ff @(posedge clk_i) begin

@@ -18,7 +18,8 @@ module lgn_pwr_ctrl_chk
     input logic                 cmdq_pending_i,
     input logic                 prq_pending_i,
     input logic                 prq_valid_i,
-    input logic                 qactive_o
+    input logic                 qactive_o,
+    input logic [   HYST_W-1:0] idle_hyst
 );
 
   localparam logic [2:0] STATE_RUN = 3'd0;
@@ -32,6 +33,73 @@ module lgn_pwr_ctrl_chk
   assert property (@(posedge clk_i) !rst_ni |-> (clk_en_o == '1));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    ((unit_busy_i | unit_wake_i) & ~clk_en_o) == '0);
+
+  // cycles since reset and since the hold ended, counted up to the start-up count
+  localparam int unsigned SINCE_W = WAKE_W + 1;
+
+  logic [SINCE_W-1:0] run_cycles;
+  logic [SINCE_W-1:0] free_cycles;
+  logic hold_q;
+  logic hold_fell;
+  logic start_up;
+
+  assign hold_fell = hold_q && !tbu_hold_o;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      run_cycles <= '0;
+      free_cycles <= '1;
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= tbu_hold_o;
+      if (run_cycles < SINCE_W'(WAKE_CYCLES)) begin
+        run_cycles <= run_cycles + 1'b1;
+      end
+      if (hold_fell) begin
+        free_cycles <= SINCE_W'(1);
+      end else if (free_cycles < SINCE_W'(WAKE_CYCLES)) begin
+        free_cycles <= free_cycles + 1'b1;
+      end
+    end
+  end
+
+  assign start_up = (run_cycles < SINCE_W'(WAKE_CYCLES)) || hold_fell ||
+      (free_cycles < SINCE_W'(WAKE_CYCLES));
+
+  // every enable is on in the start-up count once rst_ni is high and once the hold has ended
+  a_wake_reset :
+  assert property (@(posedge clk_i) rst_ni && run_cycles < SINCE_W'(WAKE_CYCLES) |-> clk_en_o == '1)
+  else $error("clock enable off in the start-up count after reset");
+
+  a_wake_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   hold_fell || free_cycles < SINCE_W'(WAKE_CYCLES) |-> clk_en_o == '1)
+  else $error("clock enable off in the start-up count after a hold");
+
+  // Outside reset, an enable is on exactly when its unit is active, in the IDLE_HYST cycles that
+  // followed its last active cycle (the value of that cycle), or in a start-up count.
+  for (genvar unit = 0; unit < NUM_GATED; unit++) begin : g_enable
+    logic [  HYST_W:0] idle_cycles;
+    logic [HYST_W-1:0] last_hyst;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        idle_cycles <= '1;
+        last_hyst   <= '0;
+      end else if (unit_busy_i[unit] || unit_wake_i[unit]) begin
+        idle_cycles <= (HYST_W + 1)'(1);
+        last_hyst   <= idle_hyst;
+      end else if (idle_cycles != '1) begin
+        idle_cycles <= idle_cycles + 1'b1;
+      end
+    end
+
+    a_enable_rule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     clk_en_o[unit] == (unit_busy_i[unit] || unit_wake_i[unit] ||
+                                        idle_cycles <= {1'b0, last_hyst} || start_up))
+    else $error("clock enable %0d is %0b against its rule", unit, clk_en_o[unit]);
+  end
 
   // enables are defined out of reset, so an idle unit's clock is known to be off
   assert property (@(posedge clk_i) rst_ni |-> !$isunknown({clk_en_o, qacceptn_o, qdeny_o}));
