@@ -312,13 +312,7 @@ module lgn_prq
   assign perf.prq_record = done_valid;
   assign perf.prq_auto = auto_valid;
 
-  // an empty buffer whose ready flop is still clear keeps the clock on for one edge, so that the
-  // first cycle after reset already has every ready set
-  logic ready_lag;
-
-  assign ready_lag = |(~in_ready_q & ~in_full_q);
-
   assign pending_o = (|in_full_q) || (|out_valid);
-  assign busy_o = present_q || flight_q || (|reserved_q) || ring_busy || pending_o || ready_lag;
+  assign busy_o = present_q || flight_q || (|reserved_q) || ring_busy || pending_o;
 
 endmodule

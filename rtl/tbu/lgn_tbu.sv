@@ -73,8 +73,7 @@ module lgn_tbu
   end
 
   // The readies take a flop that is clear in reset, so nothing is accepted in reset and the first
-  // cycle after it can. The unit reports itself busy until the flop is set, so that its clock runs
-  // at the edge that ends reset.
+  // cycle after it can.
   logic run_q;
 
   always_ff @(posedge clk_i) begin
@@ -490,6 +489,6 @@ module lgn_tbu
   assign ctl.stalled = mb_stalled;
   assign ctl.prev_epoch_empty = prev_epoch_empty;
   assign ctl.idle = !(order_busy || mb_busy || dn_busy || err_busy || (|prefetch_valid_q) ||
-                      utlb_busy || !run_q);
+                      utlb_busy);
 
 endmodule
