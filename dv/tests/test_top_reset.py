@@ -5,7 +5,7 @@ from env import TopTest
 from images import KIB4, READ_WRITE
 from qchannel import QChannel
 
-from lgn_model.formats import ID_VALUE, PageRequest, PageResponse, Reg, ResponseCode
+from lgn_model.formats import ID_VALUE, Command, Opcode, PageRequest, PageResponse, Reg, ResponseCode
 
 DID = 0x0033
 PAGE = 0x0100_0000
@@ -223,3 +223,87 @@ class PageRequestInFirstCycleAfterReset(ResetChecks):
         qchannel.outcome = None
         before = await self.taken_at_once(2, self.requests[1], "after the quiesce exit")
         await self.answered(2, self.requests[1], before, "after the quiesce exit")
+
+
+@pyuvm.test()
+class ReadiesAfterResetAndQuiesce(ResetChecks):
+    """Every ARREADY, AWREADY and prq_ready is high in the first cycle after an idle reset, after quiesce exits in retain and invalidate mode and in the first cycle of a deny, with IDLE_HYST = 0."""
+
+    budget = 100_000
+
+    def check_readies(self, text):
+        names = [f"s{port}_axi_{channel}ready" for port in range(4) for channel in ("ar", "aw")]
+        names += [f"s{port}_prq_ready" for port in range(4)]
+        for name in names:
+            seen = getattr(self.dut, name).value
+            self.check(seen.is_resolvable and int(seen) == 1, f"{name} is {seen} {text}, expected 1")
+
+    async def exit_quiesce(self, qchannel, text):
+        dut = self.dut
+        await RisingEdge(dut.clk_i)
+        dut.qreqn_i.value = 1
+        for _ in range(200):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if int(dut.qacceptn_o.value):
+                break
+        self.check(int(dut.qacceptn_o.value) == 1, f"qacceptn_o did not rise after qreqn_i rose {text}")
+        self.check_readies(f"in the first cycle qacceptn_o is high again {text}")
+        self.model.quiesce_released()
+        qchannel.outcome = None
+        await RisingEdge(dut.clk_i)
+
+    async def body(self):
+        dut = self.dut
+        dut.rst_ni.value = 0
+        for cycle in range(5):
+            await RisingEdge(dut.clk_i)
+            await ReadOnly()
+            if cycle > 0:
+                self.check_reset_outputs()
+        await RisingEdge(dut.clk_i)
+        self.model.reset()
+        self.scoreboard.reset()
+        dut.rst_ni.value = 1
+        await RisingEdge(dut.clk_i)
+        await ReadOnly()
+        self.check_readies("in the first cycle after reset")
+
+        # with no hysteresis every idle unit clock is off when the hold ends
+        qchannel = QChannel(self)
+        for mode, text in ((0, "in retain mode"), (1, "in invalidate mode")):
+            await RisingEdge(dut.clk_i)
+            await self.write_reg(Reg.PWR_CTRL, mode)
+            await ClockCycles(dut.clk_i, 20)
+            outcome = await qchannel.quiesce()
+            self.check(outcome == "accept", f"quiesce of an idle block {text} ended in {outcome}")
+            await ClockCycles(dut.clk_i, 20)
+            await self.exit_quiesce(qchannel, text)
+
+        # a ring halted on an illegal command denies the request while every port is idle
+        await ClockCycles(dut.clk_i, 20)
+        await self.setup_two_level()
+        msi_count = len(self.scoreboard.msi_seen)
+        bad_index = self.ring.tail
+        self.ring.push([Command(Opcode.INVAL_ALL).encode()[0] | 1 << 40, 0])
+        self.ring.push(Command(Opcode.SYNC, msi=True, msi_data=0x7400, msi_address=0x0F00_0380))
+        await self.write_reg(Reg.CQ_TAIL, self.ring.tail)
+        for _ in range(100):
+            if await self.read_reg(Reg.CQ_STATUS) & 2:
+                break
+            await ClockCycles(dut.clk_i, 20)
+        await self.read_reg(Reg.CQ_HEAD, expected=bad_index)
+        await ClockCycles(dut.clk_i, 20)
+        outcome = await qchannel.quiesce()
+        self.check(outcome == "deny", f"quiesce with a halted ring ended in {outcome}")
+        if outcome == "deny":
+            self.check_readies("in the first cycle of qdeny_o")
+        await qchannel.release()
+
+        self.model.write64(self.ring.base + 16 * bad_index, Command(Opcode.INVAL_ALL).encode()[0])
+        await self.write_reg(Reg.CQ_STATUS, 2)
+        for _ in range(20_000):
+            if len(self.scoreboard.msi_seen) > msi_count:
+                break
+            await RisingEdge(dut.clk_i)
+        self.check(len(self.scoreboard.msi_seen) > msi_count, "SYNC never completed after the error was cleared")
