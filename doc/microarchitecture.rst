@@ -662,8 +662,8 @@ flop that is set while the buffer is empty, gated by ``hold_i``, a
 decode of the power controller's state register, so the channel stops
 in the first cycle of a drain, as the address channels do. The flop
 ignores the hold, so it is still set when a quiesce ends with the clock
-stopped, and the unit's clock stays on for the first edge after reset
-until every ready flop follows its empty buffer. A round-robin pick
+stopped. It is set at the edge that ends reset, which the power
+controller's start-up count enables (see `Power`_). A round-robin pick
 chooses among the full buffers whose port holds no reservation and has
 at most one response buffered. Nothing is picked while a page request is
 in the central path or during a hold. The pick loads the register that
@@ -760,9 +760,22 @@ Each unit except the register block and the power controller has a
 clock gate. Its enable is the unit's busy flag, or the valid of anything
 arriving at it, or the hysteresis count since it last went idle. An
 arriving valid enables the clock in the same cycle, so no latency has a
-wake-up cycle. Every enable is forced on during reset, so the
+wake-up cycle. Every enable is forced on while ``rst_ni`` is low, so the
 synchronous reset reaches every flop, and SRAM chip enables are raised
 only for an access.
+
+Every enable also stays on for WAKE_CYCLES cycles (1, in ``lgn_pkg``)
+once ``rst_ni`` is high, and as many once the Q-channel hold ends, that
+is when the state goes from drain or stopped to run or denied. One
+counter, loaded in reset and at the end of a hold, gives these cycles
+whatever IDLE_HYST is, so with IDLE_HYST = 0 an enable is on only in
+active cycles once the count has run out. The value covers the edge
+that ends reset, at which the TBU's ready flop and the page-request
+unit's ready flops leave their reset values. No other flop of an idle
+unit has to change after that edge. None has to change at the end of a
+hold either, because the readies pass the hold decode directly and
+their flops ignore the hold. A unit that gains such a flop needs a
+larger count, not a busy term of its own.
 
 The Q-channel handshake drains the block: the ports stop taking
 addresses, the command queue finishes its current command, and the
