@@ -2535,7 +2535,14 @@ or marker arrives at it, or when either was true in one of the
 PWR_CTRL.IDLE_HYST cycles before. With IDLE_HYST = 0 the enable is on
 only in active cycles. Because an arriving valid turns the enable on in
 its own cycle, no latency in this document contains a wake-up cycle.
-Every enable is forced on while the block is in reset. SRAM chip enables
+Every enable is on in every cycle of reset, including the last one, in
+which ``rst_ni`` is already high, so every unit takes the edge that ends
+reset. Every enable is also on in the first cycle after the Q-channel
+leaves the request or stopped state, which is the first cycle in which
+``qdeny_o`` is high on a deny or ``qacceptn_o`` is high again after an
+exit. These cycles do not depend on IDLE_HYST and do not start its
+count, and they are not counted as gated idle cycles. With
+IDLE_HYST = 0 an enable is otherwise on only in active cycles. SRAM chip enables
 are asserted only for an access.
 
 Q-channel
@@ -2680,7 +2687,10 @@ memory.
 
 In the first cycle after reset the upstream AWREADY and ARREADY and
 every ``prq_ready`` are high, so an address transfer or a page request
-can complete in that cycle, and an APB transfer can start in it. After
+can complete in that cycle, and an APB transfer can start in it. The
+same readies are high in the first cycle in which ``qacceptn_o`` is
+high again after a quiesce exit, and in the first cycle in which
+``qdeny_o`` is high. After
 reset CTRL.DIR_MODE is OFF, so such a transaction is terminated with
 SLVERR and no record. A page request taken then is resolved with the
 directory mode OFF, so it is answered with code 1 when LAST=1.
