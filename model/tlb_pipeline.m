@@ -13,6 +13,8 @@ const
   NO_FILL_HOLD : false;
   NO_PIN_CLASH : false;
 
+  ALTERNATIVE : CLEAR_BEATS_FILL | FORCE_ONLY_WHEN_FULL;
+
   FILL_DEPTH : 3;
   SCAN_EVERY : 4;
   INVAL_LIMIT : 2;
@@ -239,6 +241,11 @@ ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
     & (fill_in != FILL_NONE | !pin_fill)
     & (fill_in != FILL_A_OLD_4K | !inval_entered)
     & (!pin_fill | (fill_count >= FILL_DEPTH & !pin_fill_last))
+    -- an alternative sends one address invalidation and no PIN, and FORCE_ONLY_WHEN_FULL sends no
+    -- lookup of page B, to stay within five minutes
+    & (!ALTERNATIVE | (input != IN_INVAL_ALL & input != IN_PIN_A))
+    & (!ALTERNATIVE | input != IN_INVAL | !inval_entered)
+    & (!FORCE_ONLY_WHEN_FULL | input != IN_B_4K)
   ==>
   var user : user_t;
   var inval_now : boolean;
@@ -315,6 +322,7 @@ ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
     elsif fill_count > 0 & !inval_now & (NO_FILL_HOLD | !fill_hold) then
       user := SRAM_FILL;
     end;
+    cover "forced fill yields to the scan" fill_forced & user = SRAM_SCAN;
     fill_forced := fill_forced & user = SRAM_FILL;
 
     switch user
@@ -446,6 +454,8 @@ ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
       if CLEAR_BEATS_FILL & clearing & update_set = fill_set then
         fill_row.valid[fill_way] := !clear_ways[fill_way];
       end;
+      cover "fill written to a way that the scan clears"
+        clearing & update_set = fill_set & clear_ways[fill_way];
       fill_row.pinned[fill_way] := false;
       fill_row.victim := 1 - fill_way;
     end;
@@ -538,6 +548,8 @@ ruleset input : input_t; fill_in : fill_input_t; pin_fill : boolean do
         assert !pin_fill "fill that serves a waiting PIN dropped";
       end;
     end;
+    cover "fill dropped at a full queue" fill_in != FILL_NONE & !inval_now & !accepted;
+    cover "fill of a waiting PIN takes the extra entry" accepted & fill_count = FILL_DEPTH + 1;
     pin_fill_last := pin_fill;
     if accepted & (queued_before = 0 | (fill_written & queued_before = 1)) then
       next_known := true;
