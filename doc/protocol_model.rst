@@ -17,7 +17,8 @@ installs nothing. It generates each verifier into ``build/model``,
 compiles it with ``-O2 -mcx16 -lpthread``, runs it on three threads
 and prints the states explored. It fails when rumur or the compiler is
 missing, when either model reports an error, or when the variant of
-DR13 below does not report its counterexample. Rumur runs with
+DR13 below does not report its counterexample. A cover point that a
+run never reaches is an error as well. Rumur runs with
 ``--deadlock-detection stuck``, so a state with no enabled rule is an
 error. The finished state of ``sync_protocol.m`` has an empty rule of
 its own, so that it is not taken for a deadlock.
@@ -39,7 +40,8 @@ table, and the target fails if it reports anything else or nothing.
    * - ``model-variants``
      - every variant of the findings table, each of which must fail on
        its own property, and the ``CLEAR_BEATS_FILL`` and
-       ``FORCE_ONLY_WHEN_FULL`` alternatives, which must be clean
+       ``FORCE_ONLY_WHEN_FULL`` alternatives, which must be clean and
+       reach every cover point
 
 Message model
 -------------
@@ -288,6 +290,38 @@ invalidation enters, and an invalidate-all is sent only as the one
 invalidation of a run. No PIN therefore compares while a scan runs or
 after an invalidate-all, and no address invalidation comes before or
 after an invalidate-all.
+
+The two alternatives are cut further. Each sends exactly one
+invalidation, by address, and no PIN. Both change only how fills meet
+the scan and the full queue, and a second invalidation repeats the same
+scan. The second invalidation and the invalidate-all are therefore left
+out, and the model as specified checks their own rules. The marked fill
+of a waiting PIN is still sent, so the extra entry is used. Without PIN
+operations no way is pinned, and the fill hold and the PIN clash of
+decision 17 are checked only at the design's forced level. The
+``FORCE_ONLY_WHEN_FULL`` alternative also sends no lookup of page B,
+so only page-A lookups that miss their first probe load the SRAM with
+second probes. A copy of that alternative that kept the PINs ran clean
+in 3,471,622 states (75,038,434 rules fired) but needed 917 seconds of
+processor time.
+
+Every clean run of the pipeline model must reach the following cover
+points, which show that the cases the alternatives reorder still occur.
+
+.. list-table:: Cover points of ``tlb_pipeline.m``
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Reached when
+   * - ``forced fill yields to the scan``
+     - a forced fill and a due scan want the same SRAM cycle
+   * - ``fill written to a way that the scan clears``
+     - a scan clear and a fill write of the same way fall in one cycle
+   * - ``fill dropped at a full queue``
+     - a fill finds the queue full with none leaving
+   * - ``fill of a waiting PIN takes the extra entry``
+     - the marked fill finds the queue full and is queued
 
 The model also leaves out two registers of the RTL whose effect it
 cannot observe. The compare stage and the scan take the row of their
@@ -634,15 +668,15 @@ Results
      - 264
      - clean
    * - ``tlb_pipeline.m``, ``CLEAR_BEATS_FILL``
-     - 6,337,862
-     - 110,308,763
-     - 563
+     - 1,356,586
+     - 19,432,376
+     - 267
      - clean
    * - ``tlb_pipeline.m``, ``FORCE_ONLY_WHEN_FULL``
-     - not finished
-     -
-     -
-     - not run to the end
+     - 765,657
+     - 11,604,510
+     - 225
+     - clean
    * - ``sync_protocol.m``, ``FLIP_KEEPS_HELD``
      - 606,580
      - 1,793,390
@@ -736,11 +770,26 @@ added it took 602 seconds at a load average between 7 and 17, and
 variants run one by one after it. The ``tlb_pipeline.m`` rows are from
 ``make model-variants`` after the change, except the six V variants,
 which were run one by one through their ``model-run-`` targets. With
-the victim stage, the ``CLEAR_BEATS_FILL`` alternative takes more than
-five minutes (563 seconds). The ``FORCE_ONLY_WHEN_FULL`` alternative,
-which explored the most states before the change, had not finished
-when these results were written, so it is not shown as clean. Both
-alternatives still have to be cut down to five minutes.
+the cover points of the pipeline model, ``make model`` took 708 seconds
+at a load average between 7 and 13 and reported the same counts.
+``tlb_pipeline.m`` took 474 seconds of it, so at that load the model as
+specified runs past five minutes.
+
+The two alternatives ran side by side through their ``model-run-``
+targets, with the cut described in `Pipeline model`_, at a load average
+between 14 and 27. ``CLEAR_BEATS_FILL`` used 245 seconds of processor
+time and ``FORCE_ONLY_WHEN_FULL`` 154, compiles included. A copy of
+``CLEAR_BEATS_FILL`` with one more cover point explored the same states
+in 101 seconds at a load average between 8 and 14.
+
+Copies of the cut alternatives with one variant constant set as well
+still report that variant's property, so the cut keeps the cases that
+the two rules decide. With ``FORCE_ONLY_WHEN_FULL``, ``NO_PIN_ENTRY``
+reported a dropped PIN fill after 389,103 states and
+``FORCED_FILL_FIRST`` a scan without an SRAM cycle in four after
+391,314. With ``CLEAR_BEATS_FILL``, ``NO_FILL_MERGE`` reported an entry
+cleared by an invalidation valid again after 257,726 states. These
+copies are not targets.
 
 Page requests
 -------------
