@@ -774,6 +774,10 @@ the cover points of the pipeline model, ``make model`` took 708 seconds
 at a load average between 7 and 13 and reported the same counts.
 ``tlb_pipeline.m`` took 474 seconds of it, so at that load the model as
 specified runs past five minutes.
+The nine variants of ``tlb_pipeline.m`` were then run again one by one
+through their ``model-run-`` targets, and each reported its property.
+``HOLD_READ_DATA`` needed 5,960,086 states and 472 seconds to find M3,
+and ``NO_PIN_ENTRY`` 3,293,312 states and 302 seconds to find M2.
 
 The two alternatives ran side by side through their ``model-run-``
 targets, with the cut described in `Pipeline model`_, at a load average
