@@ -9,7 +9,6 @@ const
   HELD_ONE_CYCLE : false;
   NO_FILL_FORWARD : false;
   NO_FILL_MERGE : false;
-  NO_CLEAR_ALL_FORWARD : false;
   NO_FILL_HOLD : false;
   NO_PIN_CLASH : false;
 
