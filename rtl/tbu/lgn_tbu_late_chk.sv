@@ -5,62 +5,62 @@ module lgn_tbu_late_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
 #(
-    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
-    parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
-    parameter int unsigned CTX_SLOTS      = 4,
-    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
-    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
-    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
+    parameter  int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter  int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter  int unsigned CTX_SLOTS      = 4,
+    parameter  int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // transaction table
-    input logic [        TBL_DEPTH-1:0]      table_valid,
-    input logic [TBL_DEPTH-1:0][2:0]         table_state,
-    input logic [                  1:0]      late_pending,
-    input logic [        TBL_IDX_W-1:0]      late_index      [2],
-    input logic [                  1:0]      late_hit,
-    input logic [                  1:0]      late_fast,
-    input logic [        TBL_DEPTH-1:0]      issued,
-    input logic                              flip,
-    input logic [        TBL_DEPTH-1:0]      chosen          [2],
-    input logic [                  1:0]      fast_load,
-    input logic [        TBL_DEPTH-1:0]      same_id         [2],
-    input logic [        TBL_DEPTH-1:0]      table_write,
+    input logic [TBL_DEPTH-1:0]                table_valid,
+    input logic [TBL_DEPTH-1:0][          2:0] table_state,
+    input logic [          1:0]                late_pending,
+    input logic [TBL_IDX_W-1:0]                late_index     [2],
+    input logic [          1:0]                late_hit,
+    input logic [          1:0]                late_fast,
+    input logic [TBL_DEPTH-1:0]                issued,
+    input logic                                flip,
+    input logic [TBL_DEPTH-1:0]                chosen         [2],
+    input logic [          1:0]                fast_load,
+    input logic [TBL_DEPTH-1:0]                same_id        [2],
+    input logic [TBL_DEPTH-1:0]                table_write,
     input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_depend,
     input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_dep_write,
 
     // issue stage and the downstream address registers
-    input logic [                  1:0]      stage_valid,
-    input logic [        TBL_DEPTH-1:0]      stage_entry     [2],
-    input logic [                  1:0]      owner_bypass,
-    input logic [                  1:0]      new_fire,
-    input logic [                  1:0]      new_ready,
-    input logic [                  1:0]      dn_room,
-    input logic [                  1:0]      dn_load,
-    input logic [                  1:0]      dn_fast,
+    input logic [          1:0] stage_valid,
+    input logic [TBL_DEPTH-1:0] stage_entry [2],
+    input logic [          1:0] owner_bypass,
+    input logic [          1:0] new_fire,
+    input logic [          1:0] new_ready,
+    input logic [          1:0] dn_room,
+    input logic [          1:0] dn_load,
+    input logic [          1:0] dn_fast,
 
     // registered lookup and miss-buffer allocation
-    input logic [                  1:0]      late_fire,
-    input logic [                  1:0]      alloc_gnt,
-    input logic [                  1:0]      match,
-    input logic [         MB_IDX_W-1:0]      match_slot      [2],
-    input logic                              answer,
-    input logic [         MB_IDX_W-1:0]      rsp_slot,
-    input logic                              table_alloc,
-    input logic [         MB_IDX_W-1:0]      table_alloc_slot,
-    input logic [   MB_DEPTH-1:0][1:0]       mb_state,
+    input logic [         1:0]      late_fire,
+    input logic [         1:0]      alloc_gnt,
+    input logic [         1:0]      match,
+    input logic [MB_IDX_W-1:0]      match_slot      [2],
+    input logic                     answer,
+    input logic [MB_IDX_W-1:0]      rsp_slot,
+    input logic                     table_alloc,
+    input logic [MB_IDX_W-1:0]      table_alloc_slot,
+    input logic [MB_DEPTH-1:0][1:0] mb_state,
 
     // micro-TLB
-    input logic [                  1:0]      filter_load_hit,
-    input logic                              inval_valid,
-    input logic [     UTLB_ENTRIES-1:0]      utlb_valid,
+    input logic [             1:0]                filter_load_hit,
+    input logic                                   inval_valid,
+    input logic [UTLB_ENTRIES-1:0]                utlb_valid,
     input logic [UTLB_ENTRIES-1:0][CTX_SLOTS-1:0] utlb_slot,
-    input logic [     UTLB_ENTRIES-1:0]      port_match      [3],
-    input logic                              fill_valid,
-    input logic [        CTX_SLOTS-1:0]      fill_slot,
-    input logic [        CTX_SLOTS-1:0]      first_free
+    input logic [UTLB_ENTRIES-1:0]                port_match     [3],
+    input logic                                   fill_valid,
+    input logic [   CTX_SLOTS-1:0]                fill_slot,
+    input logic [   CTX_SLOTS-1:0]                first_free
 );
 
   default clocking cb @(posedge clk_i);
@@ -95,8 +95,7 @@ module lgn_tbu_late_chk
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_channel
     // a miss waits in OS_NEW exactly one cycle, and its registered lookup names it
-    assert property (late_pending[ch] |-> table_valid[late_index[ch]] &&
-                     table_new[late_index[ch]])
+    assert property (late_pending[ch] |-> table_valid[late_index[ch]] && table_new[late_index[ch]])
     else $error("registered lookup of channel %0d names an entry that is not new", ch);
 
     // a hit read in the handshake cycle is not used across a flip of the next cycle, because an
@@ -287,8 +286,9 @@ module lgn_tbu_late_chk
   else $error("fill without one context slot");
 
   // the registered stage is empty out of reset
-  assert property (@(posedge clk_i) disable iff (1'b0) $rose(rst_ni) |->
-                   (late_fire == '0) && (late_pending == '0) && (stage_valid == '0))
+  assert property (@(posedge clk_i) disable iff (1'b0) $rose(
+      rst_ni
+  ) |-> (late_fire == '0) && (late_pending == '0) && (stage_valid == '0))
   else $error("registered lookup or issue stage not cleared by reset");
 
 endmodule
