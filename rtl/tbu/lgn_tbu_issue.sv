@@ -45,6 +45,11 @@ module lgn_tbu_issue
   vec_t stage_entry_q[2];
   // the staged entry gave the address register to a handshake and is taken next
   logic [1:0] yield_q;
+  // the owner of an answer that missed the register in its arrival cycle, waiting in the table
+  // (only it may be chosen) or in the stage
+  logic [1:0] held_wait_q;
+  vec_t held_entry_q[2];
+  logic [1:0] held_staged_q;
 
   // A staged entry takes the address register only in a cycle without a handshake on its
   // channel, so the hit of that handshake can take it instead. The yield is decided by the
@@ -57,19 +62,28 @@ module lgn_tbu_issue
   logic [1:0] ready_any;
   logic [1:0] owner_any;
   logic [1:0] candidate_any;
+  logic [1:0] answer_missed;
+  logic [1:0] answer_staged;
+  logic [1:0] held_chosen;
+  vec_t arb_request[2];
   vec_t ready_chosen[2];
   logic [TBL_IDX_W-1:0] unused_chosen_index[2];
 
   assign stage_take = stage_valid_q & dn_room_i & ~new_fire_i;
   assign stage_room = ~stage_valid_q | stage_take;
 
+  // A held answer is the only entry its channel may choose, so that it enters the stage in the
+  // cycle after its arrival whatever else is ready. The selects are registered.
   for (genvar ch = 0; ch < 2; ch++) begin : g_arb
+    assign arb_request[ch] = held_wait_q[ch] ? (candidate_i[ch] & held_entry_q[ch]) :
+        candidate_i[ch];
+
     lgn_rr_arb #(
         .N(TBL_DEPTH)
     ) u_arb (
         .clk_i,
         .rst_ni,
-        .request_i    (candidate_i[ch]),
+        .request_i    (arb_request[ch]),
         .advance_i    (stage_room[ch]),
         .grant_o      (ready_chosen[ch]),
         .grant_index_o(unused_chosen_index[ch]),
@@ -161,8 +175,42 @@ module lgn_tbu_issue
     end
   end
 
+  // The owner of an answer that could not take a register with room in its arrival cycle, behind
+  // the chosen or staged entry or a handshake, holds its channel's ready low until it has taken
+  // the register. It enters the stage in that cycle or, chosen first, in the next, so it is loaded
+  // at most two cycles after its arrival. The hold stays set while the register is full.
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      answer_missed[ch] = owner_any[ch] && dn_room_i[ch] && !owner_bypass[ch];
+      answer_staged[ch] = answer_missed[ch] && stage_room[ch] && !ready_any[ch];
+      held_chosen[ch]   = held_wait_q[ch] && ready_any[ch] && stage_room[ch];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      held_wait_q   <= '0;
+      held_staged_q <= '0;
+      for (int ch = 0; ch < 2; ch++) begin
+        held_entry_q[ch] <= '0;
+      end
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        // a held entry that left the ready state unchosen (a flip) is dropped
+        held_wait_q[ch] <= (held_wait_q[ch] && ready_any[ch] && !stage_room[ch]) ||
+            (answer_missed[ch] && !answer_staged[ch]);
+        if (answer_missed[ch]) begin
+          held_entry_q[ch] <= owner_direct_i[ch];
+        end
+        if (stage_room[ch]) begin
+          held_staged_q[ch] <= held_chosen[ch] || answer_staged[ch];
+        end
+      end
+    end
+  end
+
   assign stage_valid_o = stage_valid_q;
   assign stage_entry_o = stage_entry_q;
-  assign accept_hold_o = yield_q;
+  assign accept_hold_o = yield_q | held_wait_q | held_staged_q;
 
 endmodule
