@@ -82,6 +82,7 @@ bind lgn_tbu lgn_tbu_late_chk #(
     .stage_valid       (u_order.stage_valid),
     .stage_entry       (u_order.stage_entry),
     .owner_bypass      (u_order.u_issue.owner_bypass),
+    .answer_owner      (u_order.owner_direct),
     .new_fire          (new_fire),
     .new_ready         (new_ready),
     .dn_room           (dn_room),

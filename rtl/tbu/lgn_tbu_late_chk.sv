@@ -35,6 +35,7 @@ module lgn_tbu_late_chk
     input logic [          1:0] stage_valid,
     input logic [TBL_DEPTH-1:0] stage_entry [2],
     input logic [          1:0] owner_bypass,
+    input logic [TBL_DEPTH-1:0] answer_owner[2],
     input logic [          1:0] new_fire,
     input logic [          1:0] new_ready,
     input logic [          1:0] dn_room,
@@ -69,6 +70,7 @@ module lgn_tbu_late_chk
 
   // states of the table, as lgn_tbu_order encodes them
   localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_READY = 3'd2;
   localparam logic [2:0] OS_ISSUED = 3'd3;
   localparam logic [2:0] OS_NEW = 3'd6;
   // queued state of a miss-buffer entry, as lgn_tbu_miss_buffer encodes it
@@ -143,6 +145,15 @@ module lgn_tbu_late_chk
   end
 
   logic [1:0] yield_taken;
+  logic [1:0] answer_second;
+  // ready or issued, where a held answer waits
+  logic [TBL_DEPTH-1:0] table_ready_issued;
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_ready_issued[i] = table_valid[i] &&
+          ((table_state[i] == OS_READY) || (table_state[i] == OS_ISSUED));
+    end
+  end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_stage
     assert property ($onehot0(stage_entry[ch]) && (stage_valid[ch] == (stage_entry[ch] != '0)))
@@ -223,6 +234,45 @@ module lgn_tbu_late_chk
     else $error("channel %0d accepted an address while a yielded entry waited", ch);
 
     assign yield_taken[ch] = yield_wait_q && dn_room[ch];
+
+    // An answer whose owner is free to issue but misses a register with room in its arrival
+    // cycle is held. Its channel accepts no address while the entry waits ready or in the stage,
+    // and with room in the next two cycles the entry is loaded in one of them.
+    logic answer_missed;
+    logic [TBL_DEPTH-1:0] stage_taken;
+    logic [TBL_DEPTH-1:0] held_live;
+    logic [TBL_DEPTH-1:0] held_q;
+    logic first_q;
+    logic second_q;
+    logic [TBL_DEPTH-1:0] first_entry_q;
+    logic [TBL_DEPTH-1:0] second_entry_q;
+    assign answer_missed = (answer_owner[ch] != '0) && dn_room[ch] && !owner_bypass[ch];
+    assign stage_taken = (stage_valid[ch] && dn_load[ch] && !dn_fast[ch]) ? stage_entry[ch] : '0;
+    assign held_live = held_q & table_ready_issued;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        held_q   <= '0;
+        first_q  <= 1'b0;
+        second_q <= 1'b0;
+      end else begin
+        held_q   <= (held_live & ~stage_taken) | (answer_missed ? answer_owner[ch] : '0);
+        first_q  <= answer_missed;
+        second_q <= first_q && dn_room[ch] && ((stage_taken & first_entry_q) == '0);
+      end
+      first_entry_q  <= answer_owner[ch];
+      second_entry_q <= first_entry_q;
+    end
+
+    a_answer_ready :
+    assert property ((held_live != '0) |-> !new_ready[ch])
+    else $error("channel %0d accepted an address while a held answer waited", ch);
+
+    a_answer_bound :
+    assert property (second_q && dn_room[ch] |-> (stage_taken == second_entry_q))
+    else $error("channel %0d: a held answer was not loaded within two cycles of its arrival", ch);
+
+    assign answer_second[ch] = second_q && dn_room[ch] && (stage_taken == second_entry_q);
   end
 
   // a hit passes a staged read, and a staged entry yields and then takes the register
@@ -231,6 +281,10 @@ module lgn_tbu_late_chk
 
   cp_stage_yield_taken :
   cover property (yield_taken != '0);
+
+  // a held answer is loaded in the second cycle after its arrival
+  cp_answer_held :
+  cover property (answer_second != '0);
 
   // a miss of the table port is queued in the miss buffer before its request is sent
   logic table_alloc_q;
