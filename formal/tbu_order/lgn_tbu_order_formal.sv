@@ -1128,9 +1128,97 @@ module lgn_tbu_order_formal
   a_yield_ready :
   assert property (@(posedge clk_i) !initialized || !rst_ni || (&yield_ready_ok));
 
-  // the hold of the readies is the watched wait
+  // the yield's part of the hold of the readies is the watched wait
   i_yield :
-  assert property (@(posedge clk_i) !initialized || !rst_ni || (yield_wait == u_order.accept_hold));
+  assert property (@(posedge clk_i) !initialized || !rst_ni ||
+      (yield_wait == u_order.u_issue.yield_q));
+
+  // An answer whose owner is free to issue and misses a register with room in its arrival cycle
+  // is held. The channel accepts no address in the next cycle, nor in the one after while the
+  // entry has not been loaded, and with room in both cycles the entry is loaded in one of them.
+  logic [1:0] answer_missed;
+  logic [1:0] answer_first;
+  logic [1:0] answer_second;
+  logic [DEPTH-1:0] answer_first_entry[2];
+  logic [DEPTH-1:0] answer_second_entry[2];
+  logic [DEPTH-1:0] stage_taken[2];
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      answer_missed[ch] = (u_order.owner_direct[ch] != '0) && dn_room[ch] &&
+          !u_order.u_issue.owner_bypass[ch];
+      stage_taken[ch] = (u_order.stage_valid[ch] && dn_load[ch] && !dn_fast[ch]) ?
+          u_order.stage_entry[ch] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int ch = 0; ch < 2; ch++) begin
+      if (!rst_ni) begin
+        answer_first[ch]  <= 1'b0;
+        answer_second[ch] <= 1'b0;
+      end else begin
+        answer_first[ch] <= answer_missed[ch];
+        answer_second[ch] <= answer_first[ch] && dn_room[ch] &&
+            ((stage_taken[ch] & answer_first_entry[ch]) == '0);
+      end
+      answer_first_entry[ch]  <= u_order.owner_direct[ch];
+      answer_second_entry[ch] <= answer_first_entry[ch];
+    end
+  end
+
+  function automatic logic one_hot(input logic [DEPTH-1:0] bits);
+    return (bits != '0) && ((bits & (bits - 1'b1)) == '0);
+  endfunction
+
+  logic [1:0] answer_bound_ok;
+  logic [1:0] answer_ready_ok;
+  logic answer_held_taken;
+  always_comb begin
+    answer_held_taken = answer_second[0] && dn_room[0] &&
+        (stage_taken[0] == answer_second_entry[0]);
+    for (int ch = 0; ch < 2; ch++) begin
+      answer_bound_ok[ch] = !(answer_second[ch] && dn_room[ch]) ||
+          (stage_taken[ch] == answer_second_entry[ch]);
+      answer_ready_ok[ch] = !(answer_first[ch] || answer_second[ch]) || !accept_room[ch];
+    end
+  end
+
+  a_answer_bound :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&answer_bound_ok));
+
+  a_answer_ready :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&answer_ready_ok));
+
+  // The held answer waits ready and alone in the table in the cycle after its arrival, or in the
+  // stage, and in the stage in the cycle after that. Proved with the two properties only.
+  logic [5:0] inv_answer;
+  always_comb begin
+    inv_answer = '1;
+    for (int ch = 0; ch < 2; ch++) begin
+      inv_answer[0] &= !u_order.u_issue.held_wait_q[ch] ||
+          (u_order.stage_valid[ch] && one_hot(u_order.u_issue.held_entry_q[ch]) &&
+           ((u_order.u_issue.held_entry_q[ch] & u_order.stage_entry[ch]) == '0));
+      inv_answer[1] &= !u_order.u_issue.held_staged_q[ch] || u_order.stage_valid[ch];
+      inv_answer[2] &= !answer_first[ch] || (one_hot(answer_first_entry[ch]) &&
+          ((u_order.u_issue.held_wait_q[ch] &&
+            (u_order.u_issue.held_entry_q[ch] == answer_first_entry[ch]) &&
+            ((u_order.candidate[ch] & answer_first_entry[ch]) != '0)) ||
+           (u_order.u_issue.held_staged_q[ch] &&
+            (u_order.stage_entry[ch] == answer_first_entry[ch]))));
+      inv_answer[3] &= !answer_second[ch] ||
+          (u_order.u_issue.held_staged_q[ch] &&
+           (u_order.stage_entry[ch] == answer_second_entry[ch]));
+      inv_answer[4] &= !(answer_first[ch] && answer_second[ch]) ||
+          (answer_first_entry[ch] != answer_second_entry[ch]);
+      inv_answer[5] &= !u_order.u_issue.held_wait_q[ch] ||
+          ((u_order.u_issue.held_entry_q[ch] & u_order.valid_q &
+            (ch[0] ? u_order.write_q : ~u_order.write_q)) != '0);
+    end
+  end
+
+  a_answer_inv :
+  assert property (@(posedge clk_i) !initialized || !rst_ni || (&inv_answer));
 
   // Page-request hint. The watched read and write expect the hint of the last answer that their
   // entry took as owner of its miss-buffer slot, and a page-request answer terminates like a
@@ -1294,6 +1382,10 @@ module lgn_tbu_order_formal
 
   c_yield_taken :
   cover property (@(posedge clk_i) initialized && rst_ni && yield_wait[0] && dn_room[0]);
+
+  // a held answer is loaded in the second cycle after its arrival
+  c_answer_held :
+  cover property (@(posedge clk_i) initialized && rst_ni && answer_held_taken);
 
   c_aw_behind :
   cover property (@(posedge clk_i) initialized && rst_ni && dn_aw_fire && dn.aw_addr[1] &&

@@ -9,6 +9,7 @@ w_once
 aw_order
 hint
 yield
+answer
 cover
 
 [options]
@@ -36,6 +37,7 @@ w_once: chformal -assert -remove c:* c:a_dn_wr_once c:i_* %u %d
 aw_order: chformal -assert -remove c:* c:a_aw_order c:i_* %u %d
 hint: chformal -assert -remove c:* c:a_r_hint* c:a_b_hint* c:h_hint c:i_* %u %u %u %d
 yield: chformal -assert -remove c:* c:a_yield* c:i_* %u %d
+answer: chformal -assert -remove c:* c:a_answer* c:i_* %u %d
 flatten
 memory_map
 setundef -zero -init
