@@ -1838,6 +1838,142 @@ module lgn_tbu_tb #(
     central_fixed = 1'b0;
   endtask
 
+  // The answer for a read at the head of its ID (T) cannot take the address register in its
+  // arrival cycle t, because the AR channel chooses a read of another ID (E) that waited on the
+  // same miss as a read before it (X), or because E is staged and a hit (H1) takes the register.
+  // T then holds ARREADY low from t+1 until it has taken the register, so hits offered from t+1
+  // wait. Without a handshake at t, E is chosen at t, loaded at t+1, and T is loaded at t+2. With
+  // H1 at t, E yields to H1 and is loaded at t+1, and T at t+2. Either way T is presented at t+3,
+  // 2 cycles later than a lone answer, and the next hit is accepted at t+3.
+  task automatic directed_answer_held(input bit handshake);
+    logic [VPN_W-1:0] hot_page;
+    logic [VPN_W-1:0] shared_page;
+    logic [VPN_W-1:0] head_page;
+    logic [VPN_W-1:0] alone_page;
+    logic [MB_IDX_W-1:0] shared_slot;
+    logic [MB_IDX_W-1:0] head_slot;
+    bit shared_asked;
+    bit head_asked;
+    longint shared_answer;
+    longint head_answer;
+    longint t;
+    logic ready_seen[3];
+    int unsigned waited;
+    int x;
+    int e;
+    int head;
+    int hits[2];
+    int warm;
+    int alone;
+    longint alone_latency;
+    string what;
+    what = handshake ? "answer beside a staged read and a hit" : "answer beside a table choice";
+    hot_page = 52'h6_0C22;
+    shared_page = handshake ? 52'h6_0C33 : 52'h6_0C00;
+    head_page = handshake ? 52'h6_0C44 : 52'h6_0C11;
+    alone_page = handshake ? 52'h6_0C65 : 52'h6_0C56;
+    ctl.pf_dist = 0;
+    central_fixed = 1'b1;
+    dn_ready_rate = 100;
+    single(1'b0, DID_S1, hot_page, warm);
+    single(1'b0, DID_S1, alone_page, alone);
+    alone_latency = txns[alone].dn_cycle - txns[alone].accept_cycle;
+
+    // X and E share a miss on ID 1, and T misses on ID 0, between them or after them
+    x = new_txn(1'b0, 1, DID_S1, 0, shared_page, 0, 3'b000);
+    if (handshake) begin
+      e = new_txn(1'b0, 1, DID_S1, 0, shared_page, 0, 3'b000);
+      head = new_txn(1'b0, 0, DID_S1, 0, head_page, 0, 3'b000);
+    end else begin
+      head = new_txn(1'b0, 0, DID_S1, 0, head_page, 0, 3'b000);
+      e = new_txn(1'b0, 1, DID_S1, 0, shared_page, 0, 3'b000);
+    end
+
+    // follow both requests to their answers; H1 is offered from t, or from t+1
+    shared_asked = 1'b0;
+    head_asked = 1'b0;
+    shared_answer = -1;
+    head_answer = -1;
+    waited = 0;
+    while ((head_answer < 0) && (waited < TIMEOUT)) begin
+      @(posedge clk);
+      waited++;
+      if (xreq.req_valid && xreq.req_ready && (xreq.req.vpn == shared_page)) begin
+        shared_slot  = xreq.req.slot;
+        shared_asked = 1'b1;
+      end
+      if (xreq.req_valid && xreq.req_ready && (xreq.req.vpn == head_page)) begin
+        head_slot  = xreq.req.slot;
+        head_asked = 1'b1;
+      end
+      if (xreq.rsp_valid && (xreq.rsp.kind == TRSP_XLATE)) begin
+        if (shared_asked && (shared_answer < 0) && (xreq.rsp.slot == shared_slot)) begin
+          shared_answer = cyc;
+          if (handshake) begin
+            @(posedge clk);
+            for (int k = 0; k < 2; k++) begin
+              hits[k] = new_txn(1'b0, 2 + k, DID_S1, 0, hot_page, 0, 3'b000);
+            end
+          end
+        end else if (head_asked && (xreq.rsp.slot == head_slot)) begin
+          head_answer = cyc;
+          if (!handshake) begin
+            for (int k = 0; k < 2; k++) begin
+              hits[k] = new_txn(1'b0, 2 + k, DID_S1, 0, hot_page, 0, 3'b000);
+            end
+          end
+        end
+      end
+    end
+    if (head_answer < 0) begin
+      fail($sformatf("%s: no answer for txn %0d", what, head));
+      return;
+    end
+    t = head_answer;
+
+    // ARREADY in cycles t+1 to t+3
+    for (int k = 0; k < 3; k++) begin
+      @(posedge clk);
+      ready_seen[k] = up.ar_ready;
+    end
+    wait_drain(what);
+
+    if (shared_answer != t - (handshake ? 2 : 1)) begin
+      fail($sformatf("%s: arrangement: answer for txn %0d in cycle %0d, not %0d", what, x,
+                     shared_answer - t, handshake ? -2 : -1));
+    end
+    if (handshake && (txns[hits[0]].accept_cycle != t)) begin
+      fail($sformatf("%s: arrangement: H1 accepted in cycle %0d, not in the answer's cycle", what,
+                     txns[hits[0]].accept_cycle - t));
+    end
+    if (txns[x].dn_cycle != t - (handshake ? 1 : 0)) begin
+      fail($sformatf("%s: arrangement: txn %0d presented in cycle %0d, not when its answer bypassed",
+                     what, x, txns[x].dn_cycle - t));
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (ready_seen[k]) fail($sformatf("%s: ARREADY high in cycle %0d", what, k + 1));
+    end
+    if (!ready_seen[2]) fail($sformatf("%s: ARREADY low in cycle 3", what));
+    if (txns[e].dn_cycle != t + 2) begin
+      fail($sformatf("%s: txn %0d presented in cycle %0d, not 2", what, e, txns[e].dn_cycle - t));
+    end
+    if (txns[head].dn_cycle != t + 3) begin
+      fail($sformatf("%s: held answer presented in cycle %0d, not 3", what,
+                     txns[head].dn_cycle - t));
+    end
+    check_latency($sformatf("%s, held answer against %0d alone", what, alone_latency), 1'b0, head,
+                  alone_latency + 2);
+    if (!handshake && (txns[hits[0]].accept_cycle != t + 3)) begin
+      fail($sformatf("%s: H1 accepted in cycle %0d, not 3", what, txns[hits[0]].accept_cycle - t));
+    end
+    if (txns[hits[1]].accept_cycle != t + (handshake ? 3 : 4)) begin
+      fail($sformatf("%s: H2 accepted in cycle %0d, not %0d", what,
+                     txns[hits[1]].accept_cycle - t, handshake ? 3 : 4));
+    end
+    foreach (hits[k]) check_latency($sformatf("%s, hit %0d", what, k), 1'b0, hits[k], 1);
+    central_fixed = 1'b0;
+  endtask
+
   // More misses to new pages than the miss buffer holds: the excess look up again through the
   // table, back to back, and each page must be asked for exactly once.
   task automatic directed_table_lookups(input int unsigned extra);
@@ -2185,6 +2321,8 @@ module lgn_tbu_tb #(
     directed_stage_stream(1'b1);
     directed_same_id_behind_stage();
     directed_pass_at_flip();
+    directed_answer_held(1'b0);
+    directed_answer_held(1'b1);
     directed_table_lookups(8);
     directed_utlb_overwrite();
     directed_utlb_choice();
