@@ -223,8 +223,22 @@ such a handshake falls in a cycle in which the register has room. A
 registered flag then holds the channel's AxREADY low from the next cycle
 until the entry has taken the register, so the entry is loaded in the
 cycle after its yield, or later only while the register is full, and it
-yields at most once. An entry in the stage
-counts as issued for the order of later transactions, except that a read
+yields at most once.
+
+The owner of an answer that is free to issue but misses a register with
+room in its arrival cycle, behind the chosen or staged entry or a
+handshake, is held in the same way. The stage records it one-hot, and
+its channel's AxREADY stays low from the next cycle until it has taken
+the register. When it enters the stage in its arrival cycle it is loaded
+in the next. When it waits ready in the table, the arbiter is given it
+as its only request in the next cycle, so it enters the stage then and
+is loaded one cycle later, two after its arrival. While the register is
+full the flag stays set and the entry keeps its place. A held entry
+that a flip returns to the lookup state before it is chosen drops the
+flag. The flag is decided by the handshake and never by the micro-TLB
+compare, and it reaches the arbiter only through its register.
+
+An entry in the stage counts as issued for the order of later transactions, except that a read
 hit waits for a staged read of its ID. Write data is forwarded only once
 its AW has left the stage.
 
@@ -849,9 +863,9 @@ lookup that meets no other request at the arbiter:
        from the router register past the empty issue stage.
 
 A second probe adds two cycles, for 9. An owner whose channel has an
-entry in the issue stage or a ready entry waits one cycle or more
-behind it, and one whose channel has an address handshake in the cycle
-of its answer enters the stage and waits one cycle. Four ports that miss in the same cycle add up to three
+entry in the issue stage or a ready entry, or an address handshake, in
+the cycle of its answer holds AxREADY low and waits one or two cycles,
+or longer only while the address register is full. Four ports that miss in the same cycle add up to three
 cycles of arbitration to the last of them.
 The combination of both reaches 12 cycles, two over the target, and
 is measured by the latency test. Queued fills add nothing, because
