@@ -5,62 +5,63 @@ module lgn_tbu_late_chk
   import lgn_pkg::*;
   import lgn_tbu_pkg::*;
 #(
-    parameter int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
-    parameter int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
-    parameter int unsigned CTX_SLOTS      = 4,
-    parameter int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
-    localparam int unsigned TBL_DEPTH     = DS_OUTSTANDING,
-    localparam int unsigned TBL_IDX_W     = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
+    parameter  int unsigned DS_OUTSTANDING = lgn_pkg::DS_OUTSTANDING,
+    parameter  int unsigned UTLB_ENTRIES   = lgn_pkg::UTLB_ENTRIES,
+    parameter  int unsigned CTX_SLOTS      = 4,
+    parameter  int unsigned MB_DEPTH       = lgn_pkg::MB_DEPTH,
+    localparam int unsigned TBL_DEPTH      = DS_OUTSTANDING,
+    localparam int unsigned TBL_IDX_W      = (TBL_DEPTH > 1) ? $clog2(TBL_DEPTH) : 1
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // transaction table
-    input logic [        TBL_DEPTH-1:0]      table_valid,
-    input logic [TBL_DEPTH-1:0][2:0]         table_state,
-    input logic [                  1:0]      late_pending,
-    input logic [        TBL_IDX_W-1:0]      late_index      [2],
-    input logic [                  1:0]      late_hit,
-    input logic [                  1:0]      late_fast,
-    input logic [        TBL_DEPTH-1:0]      issued,
-    input logic                              flip,
-    input logic [        TBL_DEPTH-1:0]      chosen          [2],
-    input logic [                  1:0]      fast_load,
-    input logic [        TBL_DEPTH-1:0]      same_id         [2],
-    input logic [        TBL_DEPTH-1:0]      table_write,
+    input logic [TBL_DEPTH-1:0]                table_valid,
+    input logic [TBL_DEPTH-1:0][          2:0] table_state,
+    input logic [          1:0]                late_pending,
+    input logic [TBL_IDX_W-1:0]                late_index     [2],
+    input logic [          1:0]                late_hit,
+    input logic [          1:0]                late_fast,
+    input logic [TBL_DEPTH-1:0]                issued,
+    input logic                                flip,
+    input logic [TBL_DEPTH-1:0]                chosen         [2],
+    input logic [          1:0]                fast_load,
+    input logic [TBL_DEPTH-1:0]                same_id        [2],
+    input logic [TBL_DEPTH-1:0]                table_write,
     input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_depend,
     input logic [TBL_DEPTH-1:0][TBL_DEPTH-1:0] table_dep_write,
 
     // issue stage and the downstream address registers
-    input logic [                  1:0]      stage_valid,
-    input logic [        TBL_DEPTH-1:0]      stage_entry     [2],
-    input logic [                  1:0]      owner_bypass,
-    input logic [                  1:0]      new_fire,
-    input logic [                  1:0]      new_ready,
-    input logic [                  1:0]      dn_room,
-    input logic [                  1:0]      dn_load,
-    input logic [                  1:0]      dn_fast,
+    input logic [          1:0] stage_valid,
+    input logic [TBL_DEPTH-1:0] stage_entry [2],
+    input logic [          1:0] owner_bypass,
+    input logic [TBL_DEPTH-1:0] answer_owner[2],
+    input logic [          1:0] new_fire,
+    input logic [          1:0] new_ready,
+    input logic [          1:0] dn_room,
+    input logic [          1:0] dn_load,
+    input logic [          1:0] dn_fast,
 
     // registered lookup and miss-buffer allocation
-    input logic [                  1:0]      late_fire,
-    input logic [                  1:0]      alloc_gnt,
-    input logic [                  1:0]      match,
-    input logic [         MB_IDX_W-1:0]      match_slot      [2],
-    input logic                              answer,
-    input logic [         MB_IDX_W-1:0]      rsp_slot,
-    input logic                              table_alloc,
-    input logic [         MB_IDX_W-1:0]      table_alloc_slot,
-    input logic [   MB_DEPTH-1:0][1:0]       mb_state,
+    input logic [         1:0]      late_fire,
+    input logic [         1:0]      alloc_gnt,
+    input logic [         1:0]      match,
+    input logic [MB_IDX_W-1:0]      match_slot      [2],
+    input logic                     answer,
+    input logic [MB_IDX_W-1:0]      rsp_slot,
+    input logic                     table_alloc,
+    input logic [MB_IDX_W-1:0]      table_alloc_slot,
+    input logic [MB_DEPTH-1:0][1:0] mb_state,
 
     // micro-TLB
-    input logic [                  1:0]      filter_load_hit,
-    input logic                              inval_valid,
-    input logic [     UTLB_ENTRIES-1:0]      utlb_valid,
+    input logic [             1:0]                filter_load_hit,
+    input logic                                   inval_valid,
+    input logic [UTLB_ENTRIES-1:0]                utlb_valid,
     input logic [UTLB_ENTRIES-1:0][CTX_SLOTS-1:0] utlb_slot,
-    input logic [     UTLB_ENTRIES-1:0]      port_match      [3],
-    input logic                              fill_valid,
-    input logic [        CTX_SLOTS-1:0]      fill_slot,
-    input logic [        CTX_SLOTS-1:0]      first_free
+    input logic [UTLB_ENTRIES-1:0]                port_match     [3],
+    input logic                                   fill_valid,
+    input logic [   CTX_SLOTS-1:0]                fill_slot,
+    input logic [   CTX_SLOTS-1:0]                first_free
 );
 
   default clocking cb @(posedge clk_i);
@@ -69,6 +70,7 @@ module lgn_tbu_late_chk
 
   // states of the table, as lgn_tbu_order encodes them
   localparam logic [2:0] OS_LOOKUP = 3'd0;
+  localparam logic [2:0] OS_READY = 3'd2;
   localparam logic [2:0] OS_ISSUED = 3'd3;
   localparam logic [2:0] OS_NEW = 3'd6;
   // queued state of a miss-buffer entry, as lgn_tbu_miss_buffer encodes it
@@ -95,8 +97,7 @@ module lgn_tbu_late_chk
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_channel
     // a miss waits in OS_NEW exactly one cycle, and its registered lookup names it
-    assert property (late_pending[ch] |-> table_valid[late_index[ch]] &&
-                     table_new[late_index[ch]])
+    assert property (late_pending[ch] |-> table_valid[late_index[ch]] && table_new[late_index[ch]])
     else $error("registered lookup of channel %0d names an entry that is not new", ch);
 
     // a hit read in the handshake cycle is not used across a flip of the next cycle, because an
@@ -144,6 +145,15 @@ module lgn_tbu_late_chk
   end
 
   logic [1:0] yield_taken;
+  logic [1:0] answer_second;
+  // ready or issued, where a held answer waits
+  logic [TBL_DEPTH-1:0] table_ready_issued;
+  always_comb begin
+    for (int i = 0; i < TBL_DEPTH; i++) begin
+      table_ready_issued[i] = table_valid[i] &&
+          ((table_state[i] == OS_READY) || (table_state[i] == OS_ISSUED));
+    end
+  end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_stage
     assert property ($onehot0(stage_entry[ch]) && (stage_valid[ch] == (stage_entry[ch] != '0)))
@@ -224,6 +234,45 @@ module lgn_tbu_late_chk
     else $error("channel %0d accepted an address while a yielded entry waited", ch);
 
     assign yield_taken[ch] = yield_wait_q && dn_room[ch];
+
+    // An answer whose owner is free to issue but misses a register with room in its arrival
+    // cycle is held. Its channel accepts no address while the entry waits ready or in the stage,
+    // and with room in the next two cycles the entry is loaded in one of them.
+    logic answer_missed;
+    logic [TBL_DEPTH-1:0] stage_taken;
+    logic [TBL_DEPTH-1:0] held_live;
+    logic [TBL_DEPTH-1:0] held_q;
+    logic first_q;
+    logic second_q;
+    logic [TBL_DEPTH-1:0] first_entry_q;
+    logic [TBL_DEPTH-1:0] second_entry_q;
+    assign answer_missed = (answer_owner[ch] != '0) && dn_room[ch] && !owner_bypass[ch];
+    assign stage_taken = (stage_valid[ch] && dn_load[ch] && !dn_fast[ch]) ? stage_entry[ch] : '0;
+    assign held_live = held_q & table_ready_issued;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        held_q   <= '0;
+        first_q  <= 1'b0;
+        second_q <= 1'b0;
+      end else begin
+        held_q   <= (held_live & ~stage_taken) | (answer_missed ? answer_owner[ch] : '0);
+        first_q  <= answer_missed;
+        second_q <= first_q && dn_room[ch] && ((stage_taken & first_entry_q) == '0);
+      end
+      first_entry_q  <= answer_owner[ch];
+      second_entry_q <= first_entry_q;
+    end
+
+    a_answer_ready :
+    assert property ((held_live != '0) |-> !new_ready[ch])
+    else $error("channel %0d accepted an address while a held answer waited", ch);
+
+    a_answer_bound :
+    assert property (second_q && dn_room[ch] |-> (stage_taken == second_entry_q))
+    else $error("channel %0d: a held answer was not loaded within two cycles of its arrival", ch);
+
+    assign answer_second[ch] = second_q && dn_room[ch] && (stage_taken == second_entry_q);
   end
 
   // a hit passes a staged read, and a staged entry yields and then takes the register
@@ -232,6 +281,10 @@ module lgn_tbu_late_chk
 
   cp_stage_yield_taken :
   cover property (yield_taken != '0);
+
+  // a held answer is loaded in the second cycle after its arrival
+  cp_answer_held :
+  cover property (answer_second != '0);
 
   // a miss of the table port is queued in the miss buffer before its request is sent
   logic table_alloc_q;
@@ -287,8 +340,9 @@ module lgn_tbu_late_chk
   else $error("fill without one context slot");
 
   // the registered stage is empty out of reset
-  assert property (@(posedge clk_i) disable iff (1'b0) $rose(rst_ni) |->
-                   (late_fire == '0) && (late_pending == '0) && (stage_valid == '0))
+  assert property (@(posedge clk_i) disable iff (1'b0) $rose(
+      rst_ni
+  ) |-> (late_fire == '0) && (late_pending == '0) && (stage_valid == '0))
   else $error("registered lookup or issue stage not cleared by reset");
 
 endmodule
