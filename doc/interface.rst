@@ -1384,12 +1384,16 @@ in the cycle after that handshake, or later only while the downstream
 address register is full. A handshake in a cycle in which the register
 has no room does not hold AxREADY low. The answer of a main-TLB hit
 that arrives in a cycle with a handshake on its channel enters the
-issue stage instead of taking the register. An answer that cannot take
-the register in its arrival cycle, because the channel chose or holds
-another entry or because of a handshake, holds AxREADY low from the
-next cycle until it has taken the register. It therefore takes at most
-2 cycles more than alone, or more only while the downstream address
-register is full. Under a hit in every cycle while table entries are
+issue stage instead of taking the register. An answer that is free to
+issue and cannot take the register in its arrival cycle, although the
+register has room, because the channel chose or holds another entry
+or because of a handshake, holds AxREADY low from the next cycle until
+it has taken the register, and is the next entry chosen from the
+table. It therefore takes at most 2 cycles more than alone, or more
+only while the downstream address register is full. An answer that
+arrives while the register is full, and a transaction that uses the
+answer of another transaction's miss, wait as table entries and are
+not held. Under a hit in every cycle while table entries are
 ready, a channel takes an address in every second cycle.
 
 .. list-table::
