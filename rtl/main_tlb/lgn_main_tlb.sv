@@ -51,13 +51,14 @@ module lgn_main_tlb
 
   typedef logic [TLB_SET_W-1:0] set_idx_t;
 
-  assign pin_fill.valid = 1'b0;
-  assign pin_fill.data  = '0;
-
-  // fill queue slot, the set found on arrival
+  // fill queue slot, the set found on arrival and the way named by a write's lookup
   typedef struct packed {
-    set_idx_t   set;
+    set_idx_t set;
     tlb_entry_t entry;
+    logic pin;
+    logic replace;
+    logic [TLB_WAY_W-1:0] replace_way;
+    logic replace_pinned;
   } fill_slot_t;
 
   // incoming op
@@ -102,6 +103,7 @@ module lgn_main_tlb
   logic s4_second_q;
   logic s4_more_q;
   set_idx_t s4_set_q;
+  tlb_replace_t s4_replace_q;
   logic s4_pin;
 
   assign s4_pin = s4_op_q.req.pin;
@@ -109,6 +111,7 @@ module lgn_main_tlb
   logic [PROBE_SLOTS-1:0] probe_valid_q;
   pipe_op_t probe_op_q[PROBE_SLOTS];
   page_size_e probe_size_q[PROBE_SLOTS];
+  tlb_replace_t probe_replace_q[PROBE_SLOTS];
   set_idx_t probe_set;
 
   logic rsp_empty;
@@ -116,6 +119,9 @@ module lgn_main_tlb
   logic [RSP_COUNT_W-1:0] rsp_count;
   logic fill_empty;
   logic [FILL_COUNT_W-1:0] fill_count;
+  logic fill_pin_queued;
+  logic fill_pin_lost;
+  logic set_fill_pinned;
   fill_slot_t fill_head;
   set_idx_t fill_set;
   set_idx_t fill_next_set;
@@ -209,26 +215,31 @@ module lgn_main_tlb
   lgn_main_tlb_sets #(
       .TLB_SETS(TLB_SETS)
   ) u_sets (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .read_i       (array_read),
-      .read_set_i   (array_read_set),
-      .read_data_o  (way_data),
-      .read_valid_o (way_valid),
-      .read_pinned_o(way_pinned),
-      .fill_i       (fill_go),
-      .fill_set_i   (fill_set),
-      .fill_entry_i (fill_head.entry),
-      .head_valid_i (!fill_empty),
-      .next_set_i   (fill_next_set),
-      .touch_i      (set_touch),
-      .touch_way_i  (set_way),
-      .pin_i        (set_pin),
-      .pin_way_i    (set_way),
-      .clear_i      (scan_compare),
-      .clear_ways_i (scan_clear),
-      .clear_all_i  (clear_all),
-      .any_pinned_o (any_pinned)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .read_i          (array_read),
+      .read_set_i      (array_read_set),
+      .read_data_o     (way_data),
+      .read_valid_o    (way_valid),
+      .read_pinned_o   (way_pinned),
+      .fill_i          (fill_go),
+      .fill_set_i      (fill_set),
+      .fill_entry_i    (fill_head.entry),
+      .fill_pin_i      (fill_head.pin),
+      .replace_i       (fill_head.replace),
+      .replace_way_i   (fill_head.replace_way),
+      .replace_pinned_i(fill_head.replace_pinned),
+      .fill_pinned_o   (set_fill_pinned),
+      .head_valid_i    (!fill_empty),
+      .next_set_i      (fill_next_set),
+      .touch_i         (set_touch),
+      .touch_way_i     (set_way),
+      .pin_i           (set_pin),
+      .pin_way_i       (set_way),
+      .clear_i         (scan_compare),
+      .clear_ways_i    (scan_clear),
+      .clear_all_i     (clear_all),
+      .any_pinned_o    (any_pinned)
   );
 
   // compare stage
@@ -316,8 +327,10 @@ module lgn_main_tlb
     end
   end
 
-  // a forced fill into the set of a PIN may take its way, so that PIN walks and is retried
-  assign pin_clash = s4_pin && set_ok && fill_forced && (fill_set == s4_set_q);
+  // A forced fill into the set of a PIN that would pin a way may take that way, so the PIN walks
+  // instead and its own fill pins the page. A PIN that changes no pin bit answers at once.
+  assign pin_clash = s4_pin && set_ok && !pin_already && !pin_limit && fill_forced &&
+      (fill_set == s4_set_q);
 
   assign hit = s4_lookup && (set_ok || sp_ok) && !pin_clash;
   assign hit_entry = set_ok ? set_entry : sp_entry;
@@ -338,10 +351,49 @@ module lgn_main_tlb
   assign set_pin = hit && set_ok && s4_pin && !pin_already && !pin_limit;
   assign sp_pin = hit && !set_ok && s4_pin && !pin_already && !pin_limit;
 
+  // clean copy that a write's miss names, so its fill overwrites it; the one found by the first
+  // probe waits in the second-probe slot
+  logic [TLB_WAYS-1:0] way_clean;
+  logic [TLB_WAY_W-1:0] clean_way;
+  logic sp_clean;
+  logic [TLB_REPLACE_IDX_W-1:0] sp_clean_index;
+  logic sp_clean_pinned;
+  tlb_replace_t s4_replace;
+
+  always_comb begin
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      way_clean[w] = way_hit[w] && s4_op_q.req.req.access.write && !way_data[w].dirty && perm_ok(
+          way_data[w].perm, 1'b1, way_data[w].kind, s4_op_q.req.req.access, s4_op_q.ctx.sum);
+    end
+  end
+
+  assign clean_way = lowest_way(way_clean);
+
+  always_comb begin
+    s4_replace = s4_replace_q;
+    if (|way_clean) begin
+      s4_replace = '{
+          valid: 1'b1,
+          superpage: 1'b0,
+          index: set_replace_index(s4_size_q == PAGE_2M, clean_way),
+          pinned: way_pinned[clean_way]
+      };
+    end else if (sp_clean && !s4_second_q) begin
+      s4_replace = '{
+          valid: 1'b1,
+          superpage: 1'b1,
+          index: sp_clean_index,
+          pinned: sp_clean_pinned
+      };
+    end
+  end
+
   // superpage array
   tlb_fill_t fill_data;
   logic fill_arrive;
   logic fill_small;
+  logic sp_written;
+  logic sp_fill_pinned;
 
   assign fill_data = fill_in.data;
   assign fill_arrive = fill_in.valid && !inval_now;
@@ -349,23 +401,33 @@ module lgn_main_tlb
   assign sp_fill = fill_arrive && !fill_small;
 
   lgn_main_tlb_superpage #(
-      .SP_ENTRIES(SP_ENTRIES)
+      .SP_ENTRIES  (SP_ENTRIES),
+      .SP_PIN_LIMIT(SP_PIN_LIMIT)
   ) u_superpage (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .key_i         (s4_key),
-      .access_i      (s4_op_q.req.req.access),
-      .sum_i         (s4_op_q.ctx.sum),
-      .hit_ok_o      (sp_hit_ok),
-      .hit_entry_o   (sp_entry),
-      .hit_pinned_o  (sp_pinned),
-      .pinned_count_o(sp_pinned_count),
-      .pin_i         (sp_pin),
-      .fill_i        (sp_fill),
-      .fill_entry_i  (fill_data.entry),
-      .protect_i     (s4_lookup && s4_pin),
-      .inval_i       (inval_now),
-      .inval_key_i   (s4_inval_key)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .key_i           (s4_key),
+      .access_i        (s4_op_q.req.req.access),
+      .sum_i           (s4_op_q.ctx.sum),
+      .hit_ok_o        (sp_hit_ok),
+      .hit_entry_o     (sp_entry),
+      .hit_pinned_o    (sp_pinned),
+      .pinned_count_o  (sp_pinned_count),
+      .clean_o         (sp_clean),
+      .clean_index_o   (sp_clean_index),
+      .clean_pinned_o  (sp_clean_pinned),
+      .pin_i           (sp_pin),
+      .fill_i          (sp_fill),
+      .fill_entry_i    (fill_data.entry),
+      .fill_pin_i      (fill_data.pin),
+      .replace_i       (fill_data.replace.valid && fill_data.replace.superpage),
+      .replace_index_i (fill_data.replace.index),
+      .replace_pinned_i(fill_data.replace.valid && fill_data.replace.pinned),
+      .protect_i       (s4_lookup && s4_pin),
+      .fill_written_o  (sp_written),
+      .fill_pinned_o   (sp_fill_pinned),
+      .inval_i         (inval_now),
+      .inval_key_i     (s4_inval_key)
   );
 
   // responses
@@ -467,6 +529,7 @@ module lgn_main_tlb
     walk_data.ctx = s4_op_q.ctx;
     walk_data.ctx_idx = s4_op_q.pred.idx;
     walk_data.stale = s4_op_q.stale;
+    walk_data.replace = (set_ok || sp_ok) ? '0 : s4_replace;
   end
 
   assign walk_out.valid = to_walk;
@@ -498,6 +561,7 @@ module lgn_main_tlb
       s4_second_q <= 1'b1;
       s4_more_q <= 1'b0;
       s4_set_q <= probe_set;
+      s4_replace_q <= probe_replace_q[0];
     end else if (op_fire) begin
       s4_op_q <= in_op;
       s4_read_q <= in_probe;
@@ -505,6 +569,7 @@ module lgn_main_tlb
       s4_second_q <= 1'b0;
       s4_more_q <= in_second;
       s4_set_q <= in_set;
+      s4_replace_q <= '0;
     end
   end
 
@@ -512,6 +577,7 @@ module lgn_main_tlb
   logic [PROBE_SLOTS-1:0] probe_valid_next;
   pipe_op_t probe_op_next[PROBE_SLOTS];
   page_size_e probe_size_next[PROBE_SLOTS];
+  tlb_replace_t probe_replace_next[PROBE_SLOTS];
   page_size_e other_size;
 
   assign other_size = (s4_size_q == PAGE_4K) ? PAGE_2M : PAGE_4K;
@@ -520,10 +586,12 @@ module lgn_main_tlb
     probe_valid_next = probe_valid_q;
     probe_op_next = probe_op_q;
     probe_size_next = probe_size_q;
+    probe_replace_next = probe_replace_q;
     if (probe_go) begin
       probe_valid_next[0] = probe_valid_next[1];
       probe_op_next[0] = probe_op_next[1];
       probe_size_next[0] = probe_size_next[1];
+      probe_replace_next[0] = probe_replace_next[1];
       probe_valid_next[1] = 1'b0;
     end
     if (to_probe) begin
@@ -531,10 +599,12 @@ module lgn_main_tlb
         probe_valid_next[0] = 1'b1;
         probe_op_next[0] = s4_op_q;
         probe_size_next[0] = other_size;
+        probe_replace_next[0] = s4_replace;
       end else begin
         probe_valid_next[1] = 1'b1;
         probe_op_next[1] = s4_op_q;
         probe_size_next[1] = other_size;
+        probe_replace_next[1] = s4_replace;
       end
     end
   end
@@ -548,28 +618,25 @@ module lgn_main_tlb
   end
 
   always_ff @(posedge clk_i) begin
-    probe_op_q   <= probe_op_next;
+    probe_op_q <= probe_op_next;
     probe_size_q <= probe_size_next;
+    probe_replace_q <= probe_replace_next;
   end
 
   // fill queue
   logic split_q;
-  entry_tag_t fill_tag;
   fill_slot_t fill_slot;
-
-  assign fill_tag = '{
-          kind: fill_data.entry.kind,
-          vmid: fill_data.entry.vmid,
-          asid: fill_data.entry.asid,
-          is_global: fill_data.entry.is_global,
-          size: fill_data.entry.size,
-          vpn: fill_data.entry.vpn
-      };
 
   assign fill_slot.set = TLB_SET_W'(set_index(
       fill_data.entry.vpn[$bits(index_vpn_t)-1:0], fill_data.entry.size
   ));
   assign fill_slot.entry = fill_data.entry;
+  assign fill_slot.pin = fill_data.pin;
+  assign fill_slot.replace = fill_data.replace.valid && !fill_data.replace.superpage &&
+      (fill_data.replace.index >> (REPLACE_2M_BIT + 1)) == '0 &&
+      (fill_data.replace.index[REPLACE_2M_BIT] == (fill_data.entry.size == PAGE_2M));
+  assign fill_slot.replace_way = fill_data.replace.index[TLB_WAY_W-1:0];
+  assign fill_slot.replace_pinned = fill_data.replace.valid && fill_data.replace.pinned;
 
   lgn_main_tlb_fill_queue #(
       .TLB_FILLQ_DEPTH(TLB_FILLQ_DEPTH),
@@ -579,23 +646,62 @@ module lgn_main_tlb
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (inval_now),
-      .pin_walk_i  (to_walk && s4_pin),
-      .pin_key_i   (s4_key),
-      .pin_access_i(s4_op_q.req.req.access),
-      .pin_sum_i   (s4_op_q.ctx.sum),
-      .pin_back_i  (s4_valid_q && s4_pin),
       .arrive_i    (fill_arrive && fill_small),
-      .tag_i       (fill_tag),
-      .perm_i      (fill_data.entry.perm),
-      .dirty_i     (fill_data.entry.dirty),
+      .pin_i       (fill_data.pin),
       .slot_i      (fill_slot),
       .slot_set_i  (fill_slot.set),
       .pop_i       (fill_go),
+      .head_pin_i  (fill_head.pin),
       .head_o      (fill_head),
       .empty_o     (fill_empty),
       .count_o     (fill_count),
-      .next_set_o  (fill_next_set)
+      .next_set_o  (fill_next_set),
+      .pin_queued_o(fill_pin_queued),
+      .pin_lost_o  (fill_pin_lost)
   );
+
+  // End of every fill that a PIN waits on: written pinned, written unpinned at the pin limits, or
+  // dropped by an invalidation or a full clear. The command queue lets one PIN wait at a time, so
+  // no two ends meet in a cycle.
+  logic pin_end;
+  pin_fill_status_e pin_end_status;
+  logic pin_fill_valid_q;
+  pin_fill_status_e pin_fill_status_q;
+
+  always_comb begin
+    pin_end = 1'b1;
+    pin_end_status = PIN_FILL_DROPPED;
+    if (inval_now && ((fill_in.valid && fill_data.pin) || fill_pin_queued)) begin
+      pin_end_status = PIN_FILL_DROPPED;
+    end else if (fill_go && fill_head.pin) begin
+      pin_end_status = set_fill_pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+    end else if (sp_fill && fill_data.pin) begin
+      if (sp_fill_pinned) begin
+        pin_end_status = PIN_FILL_PINNED;
+      end else if (sp_written) begin
+        pin_end_status = PIN_FILL_LIMIT;
+      end
+    end else if (!fill_pin_lost) begin
+      pin_end = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_fill_valid_q <= 1'b0;
+    end else begin
+      pin_fill_valid_q <= pin_end;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pin_end) begin
+      pin_fill_status_q <= pin_end_status;
+    end
+  end
+
+  assign pin_fill.valid = pin_fill_valid_q;
+  assign pin_fill.data.status = pin_fill_status_q;
 
   // split nested entries since the last full clear
   logic fill_split;
@@ -692,6 +798,6 @@ module lgn_main_tlb
   assign perf.tlb_sram_read = (s4_valid_q && s4_read_q) || scan_compare;
 
   assign busy_o = s4_valid_q || (|probe_valid_q) || !rsp_empty || !fill_empty || inval_busy ||
-      inval_done || pred_out.valid;
+      inval_done || pred_out.valid || pin_fill_valid_q;
 
 endmodule

@@ -27,8 +27,15 @@ module lgn_main_tlb_chk
     input logic step_forced,
     input logic fill_forced,
 
-    input logic [ TLB_WAYS-1:0] fill_set_pinned,
-    input logic [TLB_WAY_W-1:0] fill_way,
+    input logic [   TLB_WAYS-1:0] fill_set_pinned,
+    input logic [  TLB_WAY_W-1:0] fill_way,
+    input logic                   fill_replace_take,
+    input logic                   fill_pinned,
+    input logic                   fill_pin_added,
+    input logic [WAY_COUNT_W-1:0] fill_set_pinned_count,
+    input logic                   sp_fill_pin_added,
+    input logic                   sp_fill_on_pinned,
+    input logic                   sp_fill_pin_kept,
 
     // victim stage: state the write stage uses, the row of the head's set, and the set behind
     // the head
@@ -76,6 +83,15 @@ module lgn_main_tlb_chk
     input logic inval_busy,
     input logic inval_done,
     input logic inval_strobe,
+
+    // PIN fills: arrivals, their ends at the write stage, and the report to the command queue
+    input logic pin_arrive,
+    input logic pin_drop_arrive,
+    input logic pin_drop_queued,
+    input logic pin_written,
+    input logic pin_sp_written,
+    input logic pin_lost,
+    input logic pin_report,
 
     input logic s4_valid,
     input logic s4_request,
@@ -137,10 +153,48 @@ module lgn_main_tlb_chk
   assert property (scan_compare |-> $past(array_read) && scan_compare_set == $past(array_read_set))
   else $error("scan compare of a set that was not read");
 
-  // pinning
+  // pinning: a fill takes a pinned way only when its lookup named it pinned, and keeps the pin
   fill_not_pinned_a :
-  assert property (fill_go |-> !fill_set_pinned[fill_way])
+  assert property (fill_go && fill_set_pinned[fill_way] |-> fill_replace_take && fill_pinned)
   else $error("fill chose a pinned way");
+
+  fill_pin_limit_a :
+  assert property (fill_pin_added |-> fill_set_pinned_count < WAY_COUNT_W'(TLB_PIN_WAYS_MAX))
+  else $error("fill pinned a third way of its set");
+
+  sp_fill_pin_limit_a :
+  assert property (sp_fill_pin_added |->
+                   sp_pinned_count + SP_COUNT_W'(sp_pin) < SP_COUNT_W'(SP_PIN_LIMIT))
+  else $error("superpage fill pinned beyond the limit");
+
+  // PIN fills: the command queue lets one wait at a time, and each ends in exactly one report
+  int pin_waiting;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_waiting <= 0;
+    end else begin
+      pin_waiting <= pin_waiting + int'(pin_arrive) - int'(pin_report);
+    end
+  end
+
+  pin_one_a :
+  assert property (pin_arrive |-> pin_waiting == 0)
+  else $error("PIN fill arrived while another one waits for its report");
+
+  pin_report_owed_a :
+  assert property (pin_report |-> pin_waiting == 1)
+  else $error("PIN fill report without a PIN fill");
+
+  pin_end_once_a :
+  assert property ($onehot0(
+      {pin_drop_arrive, pin_drop_queued, pin_written, pin_sp_written, pin_lost}
+  ))
+  else $error("two PIN fills ended in one cycle");
+
+  pin_not_lost_a :
+  assert property (!pin_lost)
+  else $error("PIN fill found no room in the fill queue");
 
   // victim stage
   victim_state_a :
@@ -170,11 +224,15 @@ module lgn_main_tlb_chk
   assert property (sp_pin |-> sp_pinned_count < SP_COUNT_W'(SP_PIN_LIMIT))
   else $error("superpage pin beyond the limit");
 
+  sp_fill_not_pinned_a :
+  assert property (sp_fill_on_pinned |-> sp_fill_pin_kept)
+  else $error("superpage fill took a pinned entry");
+
   sp_pin_count_a :
   assert property (sp_pinned_count <= SP_COUNT_W'(SP_PIN_LIMIT))
   else $error("too many pinned superpage entries");
 
-  // fills: a drop is legal, but never of the fill that serves a waiting PIN
+  // fills: a drop is legal, but never of a PIN fill
   pin_fill_kept_a :
   assert property (fill_arrive && fill_small && pin_fill |-> fill_push)
   else $error("fill of a waiting PIN dropped");

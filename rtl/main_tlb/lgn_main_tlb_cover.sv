@@ -13,6 +13,12 @@ module lgn_main_tlb_cover
     input logic fill_drop,
     input logic pin_fill_full,
 
+    // PIN fills ended at the write stage, and fills that overwrote the way their lookup named
+    input logic pin_fill_pinned,
+    input logic pin_fill_limit,
+    input logic replace_clean,
+    input logic replace_pinned,
+
     // set hits and queued fills, with the guest and process of each
     input logic                 set_hit,
     input logic [TLB_SET_W-1:0] hit_set,
@@ -56,6 +62,20 @@ module lgn_main_tlb_cover
   // entry
   cp_pin_fill_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pin_fill_full);
+
+  // a PIN completes from its fill, pinned or at the pin limit
+  cp_pin_fill_pinned :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pin_fill_pinned);
+
+  cp_pin_fill_limit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) pin_fill_limit);
+
+  // a write's fill overwrites the clean copy that its lookup named, unpinned or pinned
+  cp_fill_over_clean :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) replace_clean);
+
+  cp_fill_over_pinned_clean :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) replace_pinned);
 
   // a fill carries no process ID, so it takes the one of the last walk sent for its context
   logic [PID_W-1:0] walk_pid_q[2**CTX_IDX_W];

@@ -11,61 +11,29 @@ module lgn_main_tlb_fill_queue
     input logic rst_ni,
     input logic flush_i,
 
-    // a PIN sent to the walker, and a PIN back at the compare stage
-    input logic        pin_walk_i,
-    input lookup_key_t pin_key_i,
-    input access_t     pin_access_i,
-    input logic        pin_sum_i,
-    input logic        pin_back_i,
-
-    // arriving fill, with the fields that the PIN looks at
-    input logic                   arrive_i,
-    input entry_tag_t             tag_i,
-    input perm_t                  perm_i,
-    input logic                   dirty_i,
-    input T                       slot_i,
-    input logic       [SET_W-1:0] slot_set_i,
+    // arriving fill, and whether a PIN waits on it
+    input logic             arrive_i,
+    input logic             pin_i,
+    input T                 slot_i,
+    input logic [SET_W-1:0] slot_set_i,
 
     // head, written into the array, and the set of the entry that takes its place
     input  logic               pop_i,
+    input  logic               head_pin_i,
     output T                   head_o,
     output logic               empty_o,
     output logic [COUNT_W-1:0] count_o,
-    output logic [  SET_W-1:0] next_set_o
+    output logic [  SET_W-1:0] next_set_o,
+
+    // a PIN fill waits in the queue, and one arrived that found no room
+    output logic pin_queued_o,
+    output logic pin_lost_o
 );
 
-  // the fill that first serves a PIN gone to the walker: its page, and an entry that allows the
-  // PIN's access, so the PIN finds it when the command queue sends it again
-  logic pin_wait_q;
-  lookup_key_t pin_key_q;
-  access_t pin_access_q;
-  logic pin_sum_q;
   logic pin_fill;
   logic push;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pin_wait_q <= 1'b0;
-    end else if (pin_walk_i) begin
-      pin_wait_q <= 1'b1;
-    end else if (pin_back_i || flush_i || (push && pin_fill)) begin
-      pin_wait_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pin_walk_i) begin
-      pin_key_q <= pin_key_i;
-      pin_access_q <= pin_access_i;
-      pin_sum_q <= pin_sum_i;
-    end
-  end
-
-  assign pin_fill = pin_wait_q && entry_match(
-      tag_i, pin_key_q
-  ) && perm_ok(
-      perm_i, dirty_i, tag_i.kind, pin_access_q, pin_sum_q
-  );
+  assign pin_fill = pin_i;
 
   // a fill that finds every entry taken and none leaving is dropped, which costs only the walk of
   // the next miss; the fill of a PIN may take one entry more
@@ -76,6 +44,22 @@ module lgn_main_tlb_fill_queue
       (pop_i && (count_o == COUNT_W'(TLB_FILLQ_DEPTH)));
   assign pin_room = (count_o <= COUNT_W'(TLB_FILLQ_DEPTH)) || pop_i;
   assign push = arrive_i && (room || (pin_fill && pin_room));
+  assign pin_lost_o = arrive_i && pin_fill && !push;
+
+  // one PIN fill at a time, so a flag is enough to report the one that a flush drops
+  logic pin_queued_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_i) begin
+      pin_queued_q <= 1'b0;
+    end else if (push && pin_fill) begin
+      pin_queued_q <= 1'b1;
+    end else if (pop_i && !empty_o && head_pin_i) begin
+      pin_queued_q <= 1'b0;
+    end
+  end
+
+  assign pin_queued_o = pin_queued_q;
 
   localparam int unsigned DEPTH = TLB_FILLQ_DEPTH + 2;
   localparam int unsigned PTR_W = $clog2(DEPTH);

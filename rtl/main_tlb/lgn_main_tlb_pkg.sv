@@ -125,6 +125,14 @@ package lgn_main_tlb_pkg;
     return match;
   endfunction
 
+  // a replace hint of the set array names the way and the page size class of its set
+  localparam int unsigned REPLACE_2M_BIT = TLB_WAY_W;
+
+  function automatic logic [TLB_REPLACE_IDX_W-1:0] set_replace_index(
+      input logic size_2m, input logic [TLB_WAY_W-1:0] way);
+    return TLB_REPLACE_IDX_W'({size_2m, way});
+  endfunction
+
   // tree PLRU over four ways: bit 2 picks the half, bits 1 and 0 the way in it
   function automatic logic [TLB_WAY_W-1:0] plru_victim(input logic [PLRU_W-1:0] plru);
     return plru[2] ? {1'b1, plru[0]} : {1'b0, plru[1]};

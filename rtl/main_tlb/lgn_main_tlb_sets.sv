@@ -15,10 +15,15 @@ module lgn_main_tlb_sets
     output logic       [ TLB_WAYS-1:0] read_valid_o,
     output logic       [ TLB_WAYS-1:0] read_pinned_o,
 
-    // way write of the fill queue's head, way chosen here
-    input logic                       fill_i,
-    input logic       [TLB_SET_W-1:0] fill_set_i,
-    input tlb_entry_t                 fill_entry_i,
+    // way write of the fill queue's head, way chosen here unless the head names one
+    input  logic                       fill_i,
+    input  logic       [TLB_SET_W-1:0] fill_set_i,
+    input  tlb_entry_t                 fill_entry_i,
+    input  logic                       fill_pin_i,
+    input  logic                       replace_i,
+    input  logic       [TLB_WAY_W-1:0] replace_way_i,
+    input  logic                       replace_pinned_i,
+    output logic                       fill_pinned_o,
 
     // victim stage: the queue holds a head, and the set of the entry that takes its place
     input logic                 head_valid_i,
@@ -158,7 +163,29 @@ module lgn_main_tlb_sets
   assign head_state_valid = head_held ? held_valid_q : victim_valid_q;
   assign head_state_pinned = head_held ? held_pinned_q : victim_pinned_q;
   assign head_state_plru = head_held ? held_plru_q : victim_plru_q;
-  assign fill_way = victim_way(head_state_valid, head_state_pinned, head_state_plru);
+
+  // The way named by a write's lookup is overwritten while its pin bit is still the one that the
+  // lookup saw, and a named pinned way keeps its pin. A PIN fill pins its way while the set holds
+  // fewer than TLB_PIN_WAYS_MAX pinned ways. A fill whose hint is pinned never adds a pin, even
+  // when the hint names no way of this set.
+  logic replace_take;
+  logic [WAY_COUNT_W-1:0] head_pinned_count;
+  logic fill_pinned;
+
+  always_comb begin
+    head_pinned_count = '0;
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      head_pinned_count = head_pinned_count + WAY_COUNT_W'(head_state_pinned[w]);
+    end
+  end
+
+  assign replace_take = replace_i && (head_state_pinned[replace_way_i] == replace_pinned_i);
+  assign fill_way = replace_take ? replace_way_i : victim_way(
+      head_state_valid, head_state_pinned, head_state_plru
+  );
+  assign fill_pinned = replace_take ? replace_pinned_i : (fill_pin_i && !replace_pinned_i &&
+      (head_pinned_count < WAY_COUNT_W'(TLB_PIN_WAYS_MAX)));
+  assign fill_pinned_o = fill_pinned;
 
   // state of the set read in the previous cycle
   set_idx_t read_set_q;
@@ -204,7 +231,7 @@ module lgn_main_tlb_sets
     fill_row_valid = fill_base_valid;
     fill_row_pinned = fill_base_pinned;
     fill_row_valid[fill_way] = 1'b1;
-    fill_row_pinned[fill_way] = 1'b0;
+    fill_row_pinned[fill_way] = fill_pinned;
     fill_row_plru = plru_touch(head_state_plru, fill_way);
   end
 
@@ -321,7 +348,14 @@ module lgn_main_tlb_sets
     return count;
   endfunction
 
-  // a fill never takes a pinned way, and a PIN and a scan compare never share a cycle
+  // A PIN and a scan compare never share a cycle. The fill's own way is counted against the row
+  // it merged, so a scan clear of that way in the same cycle is not counted twice.
+  logic fill_pin_added;
+  logic fill_pin_removed;
+
+  assign fill_pin_added   = fill_i && fill_pinned && !fill_base_pinned[fill_way];
+  assign fill_pin_removed = fill_i && !fill_pinned && fill_base_pinned[fill_way];
+
   always_comb begin
     pin_count_next = pin_count_q;
     if (pin_i) begin
@@ -329,6 +363,12 @@ module lgn_main_tlb_sets
     end
     if (clear_i) begin
       pin_count_next = pin_count_next - ones(read_pinned_q & clear_ways_i);
+    end
+    if (fill_pin_added) begin
+      pin_count_next = pin_count_next + 1'b1;
+    end
+    if (fill_pin_removed) begin
+      pin_count_next = pin_count_next - 1'b1;
     end
   end
 

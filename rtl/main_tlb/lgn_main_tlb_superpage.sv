@@ -2,8 +2,9 @@ module lgn_main_tlb_superpage
   import lgn_pkg::*;
   import lgn_main_tlb_pkg::*;
 #(
-    parameter int unsigned SP_ENTRIES = lgn_pkg::SP_ENTRIES,
-    parameter int unsigned SP_COUNT_W = $clog2(SP_ENTRIES + 1)
+    parameter int unsigned SP_ENTRIES   = lgn_pkg::SP_ENTRIES,
+    parameter int unsigned SP_PIN_LIMIT = lgn_pkg::SP_PIN_MAX,
+    parameter int unsigned SP_COUNT_W   = $clog2(SP_ENTRIES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,13 +18,24 @@ module lgn_main_tlb_superpage
     output logic                         hit_pinned_o,
     output logic        [SP_COUNT_W-1:0] pinned_count_o,
 
+    // entry that a write would hit with D set
+    output logic                         clean_o,
+    output logic [TLB_REPLACE_IDX_W-1:0] clean_index_o,
+    output logic                         clean_pinned_o,
+
     // pin of the hit entry
     input logic pin_i,
 
-    // fill, entry chosen here
-    input logic       fill_i,
-    input tlb_entry_t fill_entry_i,
-    input logic       protect_i,
+    // fill, entry chosen here unless the fill names one
+    input  logic                               fill_i,
+    input  tlb_entry_t                         fill_entry_i,
+    input  logic                               fill_pin_i,
+    input  logic                               replace_i,
+    input  logic       [TLB_REPLACE_IDX_W-1:0] replace_index_i,
+    input  logic                               replace_pinned_i,
+    input  logic                               protect_i,
+    output logic                               fill_written_o,
+    output logic                               fill_pinned_o,
 
     // invalidation in one cycle
     input logic       inval_i,
@@ -40,6 +52,7 @@ module lgn_main_tlb_superpage
   // compare, the lowest entry that allows the access
   entry_tag_t tag[SP_ENTRIES];
   logic [SP_ENTRIES-1:0] match;
+  logic [SP_ENTRIES-1:0] clean;
   logic [SP_ENTRIES-1:0] inval_hit;
 
   always_comb begin
@@ -54,6 +67,8 @@ module lgn_main_tlb_superpage
       };
       match[i] = valid_q[i] && entry_match(tag[i], key_i) &&
           perm_ok(entry_q[i].perm, entry_q[i].dirty, entry_q[i].kind, access_i, sum_i);
+      clean[i] = valid_q[i] && entry_match(tag[i], key_i) && access_i.write && !entry_q[i].dirty &&
+          perm_ok(entry_q[i].perm, 1'b1, entry_q[i].kind, access_i, sum_i);
       inval_hit[i] = valid_q[i] && inval_match(tag[i], entry_q[i].s1_size, inval_key_i);
     end
   end
@@ -71,6 +86,21 @@ module lgn_main_tlb_superpage
   assign hit_ok_o = |match;
   assign hit_pinned_o = pinned_q[hit_index];
 
+  logic [SP_IDX_W-1:0] clean_index;
+
+  always_comb begin
+    clean_index = '0;
+    for (int i = SP_ENTRIES - 1; i >= 0; i--) begin
+      if (clean[i]) begin
+        clean_index = SP_IDX_W'(i);
+      end
+    end
+  end
+
+  assign clean_o = |clean;
+  assign clean_index_o = TLB_REPLACE_IDX_W'(clean_index);
+  assign clean_pinned_o = pinned_q[clean_index];
+
   always_comb begin
     pinned_count_o = '0;
     for (int i = 0; i < SP_ENTRIES; i++) begin
@@ -81,7 +111,7 @@ module lgn_main_tlb_superpage
   // replacement: free entries first, then round robin over unpinned ones
   logic [SP_ENTRIES-1:0] candidates;
   logic [SP_ENTRIES-1:0] protected_entry;
-  logic [SP_ENTRIES-1:0] grant;
+  logic [SP_ENTRIES-1:0] unused_grant;
   logic [SP_IDX_W-1:0] grant_index;
   logic grant_valid;
 
@@ -100,10 +130,44 @@ module lgn_main_tlb_superpage
       .rst_ni       (rst_ni),
       .request_i    (candidates),
       .advance_i    (fill_i),
-      .grant_o      (grant),
+      .grant_o      (unused_grant),
       .grant_index_o(grant_index),
       .grant_valid_o(grant_valid)
   );
+
+  // The named entry is overwritten while its pin bit is still the one that the lookup saw and no
+  // PIN is hitting it. The pin limit counts a PIN of the lookup in the same cycle.
+  logic [SP_IDX_W-1:0] replace_index;
+  logic replace_take;
+  logic [SP_IDX_W-1:0] write_index;
+  logic [SP_ENTRIES-1:0] write_entry;
+  logic write;
+  logic pin_room;
+  logic fill_pinned;
+
+  assign replace_index = SP_IDX_W'(replace_index_i);
+  logic replace_in_range;
+
+  if (SP_ENTRIES < 2 ** TLB_REPLACE_IDX_W) begin : g_replace_range
+    assign replace_in_range = replace_index_i < TLB_REPLACE_IDX_W'(SP_ENTRIES);
+  end else begin : g_replace_full
+    assign replace_in_range = 1'b1;
+  end
+
+  assign replace_take = replace_i && replace_in_range &&
+      (pinned_q[replace_index] == replace_pinned_i) && !protected_entry[replace_index];
+  assign write_index = replace_take ? replace_index : grant_index;
+  assign write = fill_i && (replace_take || grant_valid);
+  assign pin_room = (pinned_count_o + SP_COUNT_W'(pin_i)) < SP_COUNT_W'(SP_PIN_LIMIT);
+  assign fill_pinned = replace_take ? replace_pinned_i : (fill_pin_i && !replace_pinned_i && pin_room);
+
+  always_comb begin
+    write_entry = '0;
+    write_entry[write_index] = write;
+  end
+
+  assign fill_written_o = write;
+  assign fill_pinned_o  = write && fill_pinned;
 
   logic [SP_ENTRIES-1:0] valid_next;
   logic [SP_ENTRIES-1:0] pinned_next;
@@ -115,9 +179,9 @@ module lgn_main_tlb_superpage
       valid_next  = valid_next & ~inval_hit;
       pinned_next = pinned_next & ~inval_hit;
     end
-    if (fill_i && grant_valid) begin
-      valid_next  = valid_next | grant;
-      pinned_next = pinned_next & ~grant;
+    if (write) begin
+      valid_next  = valid_next | write_entry;
+      pinned_next = (pinned_next & ~write_entry) | (fill_pinned ? write_entry : '0);
     end
     if (pin_i) begin
       pinned_next[hit_index] = 1'b1;
@@ -135,8 +199,8 @@ module lgn_main_tlb_superpage
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_i && grant_valid) begin
-      entry_q[grant_index] <= fill_entry_i;
+    if (write) begin
+      entry_q[write_index] <= fill_entry_i;
     end
   end
 
