@@ -24,6 +24,8 @@ module lgn_main_tlb_tb #(
     int latency;
     bit accepted;
     bit done;
+    bit want_valid;
+    tlb_entry_t want;
   } op_rec_t;
 
   typedef struct {
@@ -177,6 +179,20 @@ module lgn_main_tlb_tb #(
   logic [TLB_WAYS-1:0] row_valid[SETS];
   logic [TLB_WAYS-1:0] row_pinned[SETS];
   logic [TLB_WAYS-2:0] row_plru[SETS];
+  tlb_entry_t row_entry[SETS][TLB_WAYS];
+
+  // PIN fills and fills that name a way: arrivals queued in the model, and the report due
+  tlb_fill_t model_queue[$];
+  int pin_waiting = 0;
+  bit pin_due = 0;
+  pin_fill_status_e pin_due_status;
+  int pin_reports[pin_fill_status_e];
+  int replace_taken = 0;
+  int replace_pinned_taken = 0;
+  walk_req_t last_walk;
+  bit hint_expected = 0;
+  bit last_fill_pinned = 0;
+  int cover_pin_then_fill = 0;
   bit row_read_seen = 0;
   int row_read_set = 0;
   int row_written[$];
@@ -264,6 +280,17 @@ module lgn_main_tlb_tb #(
     return (e.size == PAGE_2M) ? int'(e.vpn[9+:SET_W]) : int'(e.vpn[SET_W-1:0]);
   endfunction
 
+  function automatic tlb_fill_t fill_of(input tlb_entry_t e, input logic [CTX_IDX_W-1:0] idx,
+                                        input bit pin = 0, input tlb_replace_t replace = '0);
+    tlb_fill_t f;
+    f = '0;
+    f.entry = e;
+    f.ctx_idx = idx;
+    f.pin = pin;
+    f.replace = replace;
+    return f;
+  endfunction
+
   // page tables: the page size follows the 1 GiB region of the address
   function automatic bit page_table(input int c, input logic [TAG_VPN_W-1:0] vpn,
                                     output tlb_entry_t e);
@@ -322,6 +349,178 @@ module lgn_main_tlb_tb #(
     for (int w = 0; w < TLB_WAYS; w++) if (!pinned[w]) return w;
     return -1;
   endfunction
+
+  // the named way while its pin bit is the one the lookup saw, else the ordinary victim
+  function automatic bit replace_here(input tlb_fill_t f, input int set);
+    if (!f.replace.valid || f.replace.superpage || f.replace.index[3]) return 0;
+    if (f.replace.index[2] != (f.entry.size == PAGE_2M)) return 0;
+    return row_pinned[set][f.replace.index[1:0]] == f.replace.pinned;
+  endfunction
+
+  function automatic int ones(input logic [TLB_WAYS-1:0] ways);
+    int count;
+    count = 0;
+    for (int w = 0; w < TLB_WAYS; w++) count += int'(ways[w]);
+    return count;
+  endfunction
+
+  function automatic int sp_pin_count();
+    int count;
+    count = 0;
+    foreach (pins[i]) if (pins[i].entry.size > PAGE_2M) count++;
+    return count;
+  endfunction
+
+  // a pinned entry replaced by its refill keeps its place in the pin list
+  task automatic pin_replaced(input tlb_entry_t old, input tlb_entry_t entry);
+    for (int i = pins.size() - 1; i >= 0; i--) if (pins[i].entry == old) pins.delete(i);
+    pins.push_back('{entry: entry, pinned: now});
+  endtask
+
+  // Fills at the port: superpage fills are written at once, others queue in order. The report of
+  // a PIN fill is due one cycle after its end.
+  task automatic model_arrivals();
+    tlb_fill_t f;
+    int index;
+    bit take;
+    bit pinned;
+    if (pin_due) begin
+      if (!pin_fill_if.valid || pin_fill_if.data.status != pin_due_status) begin
+        fail($sformatf("PIN fill report valid %0d status %s, expected %s", pin_fill_if.valid,
+                       pin_fill_if.data.status.name(), pin_due_status.name()));
+      end else begin
+        pin_reports[pin_due_status]++;
+      end
+      pin_waiting--;
+    end else if (pin_fill_if.valid) begin
+      fail("PIN fill report without a PIN fill");
+    end
+    pin_due = 0;
+    if (inval_if.valid) begin
+      foreach (model_queue[i]) begin
+        if (model_queue[i].pin) begin
+          pin_due = 1;
+          pin_due_status = PIN_FILL_DROPPED;
+        end
+      end
+      model_queue.delete();
+    end
+    if (!fill_if.valid) return;
+    f = fill_if.data;
+    if (f.pin) pin_waiting++;
+    if (inval_if.valid) begin
+      if (f.pin) begin
+        pin_due = 1;
+        pin_due_status = PIN_FILL_DROPPED;
+      end
+      return;
+    end
+    if (f.entry.size <= PAGE_2M) begin
+      if (u_dut.u_fill_queue.push) model_queue.push_back(f);
+      else if (f.pin) fail("PIN fill dropped for a full queue");
+      return;
+    end
+    index = int'(f.replace.index);
+    take = 0;
+    pinned = 0;
+    if (f.replace.valid && f.replace.superpage && index < SUPERPAGES &&
+        u_dut.u_superpage.valid_q[index]) begin
+      // the superpage array's contents are not modelled; a pinned hint is taken while the clean
+      // copy it named is still in the pin list
+      foreach (pins[i]) begin
+        if (pins[i].entry.size > PAGE_2M && !pins[i].entry.dirty &&
+            same_page(pins[i].entry.vpn, f.entry.vpn, f.entry.size) &&
+            pins[i].entry.vmid == f.entry.vmid && pins[i].entry.kind == f.entry.kind) begin
+          if (f.replace.pinned) begin
+            take = 1;
+            pinned = 1;
+            pin_replaced(pins[i].entry, f.entry);
+            break;
+          end
+        end
+      end
+    end
+    if (!take && f.pin && !(f.replace.valid && f.replace.pinned) && sp_pin_count() < SP_PINS) begin
+      pinned = 1;
+      pins.push_back('{entry: f.entry, pinned: now});
+    end
+    if (take) replace_pinned_taken++;
+    if (f.pin) begin
+      pin_due = 1;
+      pin_due_status = pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+    end
+  endtask
+
+  function automatic int vpn_set(input logic [TAG_VPN_W-1:0] vpn, input bit size_2m);
+    return size_2m ? int'(vpn[9+:SET_W]) : int'(vpn[SET_W-1:0]);
+  endfunction
+
+  // A write's miss names a clean copy that D alone keeps from the access, as the rows stood at the
+  // compare. Superpage entries are checked against the fills the array took.
+  task automatic check_hint();
+    walk_req_t w;
+    pipe_op_t op;
+    tlb_entry_t e;
+    int set;
+    int way;
+    bit found;
+    bit allowed;
+    bit inval_active;
+    if (!walk_if.valid) return;
+    w = walk_if.data;
+    last_walk = w;
+    op = '0;
+    op.req = w.req;
+    op.ctx = w.ctx;
+    inval_active = 0;
+    foreach (invals[i]) if (invals[i].done < 0) inval_active = 1;
+    if (w.replace.valid) begin
+      if (!w.req.req.access.write) fail("replace hint on a walk of no write");
+      if (w.replace.superpage) begin
+        found = 0;
+        foreach (shadow[i]) begin
+          e = shadow[i].entry;
+          if (shadow[i].removed < 0 && e.size > PAGE_2M && !e.dirty && model_match(e, op)) begin
+            e.dirty = 1'b1;
+            if (model_perm(e, w.req.req.access, w.ctx.sum)) found = 1;
+          end
+        end
+        if (!found) fail("superpage replace hint names no clean copy of the page");
+      end else begin
+        set = vpn_set(w.req.req.vpn[TAG_VPN_W-1:0], w.replace.index[2]);
+        way = int'(w.replace.index[1:0]);
+        e = row_entry[set][way];
+        if (w.replace.index[3] || !row_valid[set][way] || !model_match(e, op) || e.dirty ||
+            e.size != (w.replace.index[2] ? PAGE_2M : PAGE_4K)) begin
+          fail($sformatf("replace hint %p names no clean copy of the page", w.replace));
+        end else begin
+          e.dirty = 1'b1;
+          if (!model_perm(e, w.req.req.access, w.ctx.sum)) begin
+            fail("replace hint names a copy that D alone does not keep from the write");
+          end
+          if (row_pinned[set][way] != w.replace.pinned) begin
+            fail("replace hint pin bit differs from the way's");
+          end
+        end
+      end
+    end else if (w.req.req.access.write && !inval_active) begin
+      // with both sizes probed, a clean copy in either set is named unless a way allows the write
+      found = 0;
+      allowed = 0;
+      for (int size = 0; size < 2; size++) begin
+        if (!(size ? w.req.req.vpn[26:18] == 9'd2 : w.req.req.vpn[26:18] < 9'd2)) continue;
+        set = vpn_set(w.req.req.vpn[TAG_VPN_W-1:0], size);
+        for (int v = 0; v < TLB_WAYS; v++) begin
+          e = row_entry[set][v];
+          if (!row_valid[set][v] || !model_match(e, op)) continue;
+          if (model_perm(e, w.req.req.access, w.ctx.sum)) allowed = 1;
+          e.dirty = 1'b1;
+          if (!row_entry[set][v].dirty && model_perm(e, w.req.req.access, w.ctx.sum)) found = 1;
+        end
+      end
+      if (found && !allowed && hint_expected) fail("write miss names no clean copy in its set");
+    end
+  endtask
 
   task automatic clear_rows();
     for (int set = 0; set < SETS; set++) begin
@@ -388,8 +587,36 @@ module lgn_main_tlb_tb #(
     // the fill takes its victim from the row before this cycle's writes, and wins its own way and
     // the PLRU bits over an update of the same set
     if (u_dut.u_sets.fill_i) begin
+      tlb_fill_t f;
+      bit take;
+      bit pinned;
       fill_set = set_of(u_dut.fill_head.entry);
-      way = model_victim(row_valid[fill_set], row_pinned[fill_set], row_plru[fill_set]);
+      if (model_queue.size() == 0) begin
+        fail("fill written with none queued");
+        f = fill_of(u_dut.fill_head.entry, 0);
+      end else begin
+        f = model_queue.pop_front();
+        if (f.entry != u_dut.fill_head.entry) fail("fill written out of order");
+      end
+      take = replace_here(f, fill_set);
+      way = take ? int'(f.replace.index[1:0]) :
+          model_victim(row_valid[fill_set], row_pinned[fill_set], row_plru[fill_set]);
+      if (take) pinned = f.replace.pinned;
+      else pinned = f.pin && !(f.replace.valid && f.replace.pinned) &&
+          ones(row_pinned[fill_set]) < PIN_WAYS;
+      if (take && f.replace.pinned) begin
+        replace_pinned_taken++;
+        pin_replaced(row_entry[fill_set][way], f.entry);
+      end else if (take) begin
+        replace_taken++;
+      end
+      if (pinned && !(take && f.replace.pinned)) pins.push_back('{entry: f.entry, pinned: now});
+      if (f.pin) begin
+        if (pin_due) fail("two PIN fills end in one cycle");
+        pin_due = 1;
+        pin_due_status = pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+      end
+      row_entry[fill_set][way] = f.entry;
       row_fills++;
       if (int'(u_dut.u_sets.fill_way) != way) begin
         fail($sformatf("fill of set %0d took way %0d, expected %0d (valid %b pinned %b PLRU %b)",
@@ -405,7 +632,7 @@ module lgn_main_tlb_tb #(
       fill_plru_row = row_plru[fill_set];
       if (way >= 0) begin
         fill_valid_row[way] = 1'b1;
-        fill_pinned_row[way] = 1'b0;
+        fill_pinned_row[way] = pinned;
         fill_plru_row = model_plru_used(row_plru[fill_set], way);
       end
     end
@@ -427,6 +654,8 @@ module lgn_main_tlb_tb #(
     last_pin = update && u_dut.u_sets.pin_i;
     last_clear = update && u_dut.u_sets.clear_i && (u_dut.u_sets.clear_ways_i != '0);
     last_update_set = set;
+    if (u_dut.u_sets.fill_i && last_fill_pinned && last_fill_set == fill_set) cover_pin_then_fill++;
+    last_fill_pinned = u_dut.u_sets.fill_i && fill_pinned_row[way];
     last_fill = u_dut.u_sets.fill_i;
     last_fill_set = fill_set;
     row_read_seen = u_dut.array_read;
@@ -491,6 +720,8 @@ module lgn_main_tlb_tb #(
     rec.latency = latency;
     rec.accepted = 0;
     rec.done = 0;
+    rec.want_valid = 0;
+    rec.want = '0;
     ops[int'(op.req.req.pid)] = rec;
     send_queue.push_back(op);
   endtask
@@ -564,6 +795,7 @@ module lgn_main_tlb_tb #(
       gated_cycles++;
       // a stopped unit holds its outputs, so none of them may be valid
       if (rsp_if.valid || walk_if.valid || credit_if.valid || pred_if.valid || inval_if.valid ||
+          pin_fill_if.valid ||
           sync_if.inval_done || perf_if.tlb_lookup || perf_if.tlb_hit || perf_if.tlb_sram_read)
       begin
         fail("output valid while the unit clock is stopped");
@@ -576,7 +808,12 @@ module lgn_main_tlb_tb #(
       last_pin = 0;
       last_clear = 0;
       last_fill = 0;
+      model_queue.delete();
+      pin_due = 0;
+      pin_waiting = 0;
     end else if (clk_enable) begin
+      check_hint();
+      model_arrivals();
       model_rows();
     end
     if (!rst_n) begin
@@ -955,6 +1192,9 @@ module lgn_main_tlb_tb #(
       fail($sformatf("op %0d hit an entry that was never filled or was invalidated", id));
     end
     if (rsp.pin_done != rec.op.req.pin) fail("pin_done wrong");
+    if (rec.want_valid && rsp.entry != rec.want) begin
+      fail($sformatf("op %0d hit %p, expected the copy %p", id, rsp.entry, rec.want));
+    end
     if (rec.op.req.pin) check_pin(rsp);
     else if (rsp.status != XS_OK) fail("lookup hit with a status other than OK");
   endtask
@@ -996,7 +1236,7 @@ module lgn_main_tlb_tb #(
     if (!page_table(int'(walk.ctx_idx), walk.req.req.vpn[TAG_VPN_W-1:0], e)) return;
     if (walk.req.req.access.write && e.perm.w) e.dirty = 1'b1;
     if (!model_perm(e, walk.req.req.access, walk.ctx.sum)) return;
-    fill_jobs.push_back('{fill: '{entry: e, ctx_idx: walk.ctx_idx},
+    fill_jobs.push_back('{fill: fill_of(e, walk.ctx_idx, walk.req.pin, walk.replace),
                         due: now + longint'($urandom_range(fill_delay_max, 2)), walked: now});
   endtask
 
@@ -1194,7 +1434,7 @@ module lgn_main_tlb_tb #(
     begin
       tlb_entry_t e;
       void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h0888)), e));
-      paired_fill  = '{entry: e, ctx_idx: 0};
+      paired_fill  = fill_of(e, 0);
       paired_delay = 3;
       paired_valid = 1;
     end
@@ -1347,7 +1587,7 @@ module lgn_main_tlb_tb #(
     begin
       tlb_entry_t e;
       void'(page_table(0, TAG_VPN_W'(vpn_at(0, 5 * 512 + 9)), e));
-      paired_fill  = '{entry: e, ctx_idx: 0};
+      paired_fill  = fill_of(e, 0);
       paired_valid = 1;
     end
     lookup(0, vpn_at(0, 1 * 512 + 9), EXPECT_HIT, 1, acc(), 1);
@@ -1357,7 +1597,7 @@ module lgn_main_tlb_tb #(
     lookup(0, vpn_at(0, 5 * 512 + 9), EXPECT_HIT, 1);
     wait_idle();
 
-    // a forced fill into the set of a PIN may take its way: the PIN walks and is retried
+    // a forced fill into the set of a PIN may take its way: the PIN walks and its fill pins it
     lookup(0, vpn_at(0, 6 * 512 + 11), EXPECT_ANY);
     lookup(0, vpn_at(0, 6 * 512 + 12), EXPECT_ANY);
     wait_idle();
@@ -1365,7 +1605,7 @@ module lgn_main_tlb_tb #(
       tlb_entry_t e;
       void'(page_table(0, TAG_VPN_W'(vpn_at(0, 6 * 512 + 11)), e));
       for (int k = 0; k < 60; k++) begin
-        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + 2 * k, walked: now});
+        fill_jobs.push_back('{fill: fill_of(e, 0), due: now + 2 * k, walked: now});
       end
     end
     for (int r = 0; r < 30; r++) lookup(0, vpn_at(0, 6 * 512 + 12), EXPECT_HIT, 1);
@@ -1388,7 +1628,7 @@ module lgn_main_tlb_tb #(
       wait_idle();
       for (int j = 0; j < 26; j++) begin
         void'(page_table(0, TAG_VPN_W'(vpn_at(0, (j != 12) ? 100 + j : 9 * 512 + 13)), e));
-        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + 2 * j, walked: now});
+        fill_jobs.push_back('{fill: fill_of(e, 0), due: now + 2 * j, walked: now});
       end
       for (int r = 0; r < offset; r++) lookup(0, vpn_at(0, 7 * 512 + 20), EXPECT_HIT);
       lookup(0, vpn_at(0, 1 * 512 + 13), EXPECT_ANY, -1, acc(), 1);
@@ -1587,7 +1827,7 @@ module lgn_main_tlb_tb #(
     end
     for (int k = 0; k < count; k++) begin
       void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h100 + k)), e));
-      fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + 8 + 3 * (k / 2) + k % 2,
+      fill_jobs.push_back('{fill: fill_of(e, 0), due: now + 8 + 3 * (k / 2) + k % 2,
                           walked: now + 8 + 3 * (k / 2) + k % 2});
     end
     wait_idle(40000);
@@ -1635,11 +1875,11 @@ module lgn_main_tlb_tb #(
       // fills that force their way in, then the fresh entry of A
       for (int k = 0; k < 9; k++) begin
         void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h2000 + 'h11 * k + offset)), other));
-        fill_jobs.push_back('{fill: '{entry: other, ctx_idx: 0}, due: now + k, walked: now + k
+        fill_jobs.push_back('{fill: fill_of(other, 0), due: now + k, walked: now + k
                             });
       end
       void'(page_table(0, TAG_VPN_W'(page_a), fresh));
-      fill_jobs.push_back('{fill: '{entry: fresh, ctx_idx: 0}, due: now + offset / 2,
+      fill_jobs.push_back('{fill: fill_of(fresh, 0), due: now + offset / 2,
                           walked: now + offset / 2});
       wait_idle();
       pred_override = -1;
@@ -1687,7 +1927,7 @@ module lgn_main_tlb_tb #(
         c = (r % 4 == 3) ? f % 2 : ((f % 2) ? 5 : 2);
         void'(page_table(c, TAG_VPN_W'(vpn_at(0, 'h300 + 4 * page)), e));
         page++;
-        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: CTX_IDX_W'(c)}, due: now + 2 + f,
+        fill_jobs.push_back('{fill: fill_of(e, CTX_IDX_W'(c)), due: now + 2 + f,
                             walked: now + 2 + f});
       end
       wait_idle();
@@ -1759,7 +1999,7 @@ module lgn_main_tlb_tb #(
   task automatic queue_fill(input int set, input int k, input int delay, input longint walked);
     tlb_entry_t e;
     void'(page_table(0, TAG_VPN_W'(fwd_vpn(set, k)), e));
-    fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + delay, walked: walked});
+    fill_jobs.push_back('{fill: fill_of(e, 0), due: now + delay, walked: walked});
   endtask
 
   task automatic hit_stream(input int count);
@@ -1774,6 +2014,262 @@ module lgn_main_tlb_tb #(
       wait_idle();
     end
     lookup(0, fwd_vpn(FWD_HIT_SET, 1), EXPECT_ANY);
+    wait_idle();
+  endtask
+
+  // copies of a page in the model's rows of its set: all, and those without D
+  function automatic int copies(input int c, input logic [VPN_W-1:0] vpn, input bit clean_only);
+    tlb_entry_t e;
+    int set;
+    int count;
+    void'(page_table(c, TAG_VPN_W'(vpn), e));
+    set = set_of(e);
+    count = 0;
+    for (int w = 0; w < TLB_WAYS; w++) begin
+      if (row_valid[set][w] && row_entry[set][w].vpn == e.vpn && row_entry[set][w].vmid == e.vmid &&
+          (!clean_only || !row_entry[set][w].dirty)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // a lookup that must hit the lowest way of the model's row that allows its access
+  task automatic lookup_lowest(input int c, input logic [VPN_W-1:0] vpn, input access_t a);
+    pipe_op_t op;
+    tlb_entry_t e;
+    int set;
+    int id;
+    op = make_lookup(c, vpn, a);
+    void'(page_table(c, TAG_VPN_W'(vpn), e));
+    set = set_of(e);
+    send(op, EXPECT_HIT, 1);
+    id = int'(op.req.req.pid);
+    for (int w = TLB_WAYS - 1; w >= 0; w--) begin
+      if (row_valid[set][w] && model_match(row_entry[set][w], op) &&
+          model_perm(row_entry[set][w], a, ctx[c].sum)) begin
+        ops[id].want_valid = 1;
+        ops[id].want = row_entry[set][w];
+      end
+    end
+    if (!ops[id].want_valid) fail("lookup_lowest: no copy in the model allows the access");
+  endtask
+
+  function automatic int superpage_copies(input tlb_entry_t e);
+    int count;
+    count = 0;
+    for (int i = 0; i < SUPERPAGES; i++) begin
+      if (u_dut.u_superpage.valid_q[i] && u_dut.u_superpage.entry_q[i].vpn == e.vpn &&
+          u_dut.u_superpage.entry_q[i].vmid == e.vmid) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic expect_reports(input int pinned, input int limit, input int dropped,
+                                input string what);
+    if (pin_reports[PIN_FILL_PINNED] != pinned || pin_reports[PIN_FILL_LIMIT] != limit ||
+        pin_reports[PIN_FILL_DROPPED] != dropped) begin
+      fail($sformatf("%s: PIN fill reports %0d pinned %0d limit %0d dropped, expected %0d %0d %0d",
+                     what, pin_reports[PIN_FILL_PINNED], pin_reports[PIN_FILL_LIMIT],
+                     pin_reports[PIN_FILL_DROPPED], pinned, limit, dropped));
+    end
+  endtask
+
+  task automatic test_pin_fills();
+    tlb_entry_t e;
+    int set;
+    int dropped_rounds;
+    pin_reports[PIN_FILL_PINNED] = 0;
+    pin_reports[PIN_FILL_LIMIT] = 0;
+    pin_reports[PIN_FILL_DROPPED] = 0;
+
+    // a PIN that misses is pinned by its own fill, and a fill of the same set in the next cycle
+    // takes another way
+    for (int k = 1; k <= 4; k++) lookup(0, vpn_at(0, k * 512 + 21), EXPECT_MISS);
+    wait_idle();
+    walker_on = 0;
+    lookup(0, vpn_at(0, 5 * 512 + 21), EXPECT_MISS, -1, acc(), 1);
+    wait_idle();
+    void'(page_table(0, TAG_VPN_W'(vpn_at(0, 5 * 512 + 21)), e));
+    fill_jobs.push_back('{fill: fill_of(e, 0, 1), due: now, walked: now});
+    for (int k = 6; k <= 8; k++) begin
+      void'(page_table(0, TAG_VPN_W'(vpn_at(0, k * 512 + 21)), e));
+      fill_jobs.push_back('{fill: fill_of(e, 0), due: now + 1, walked: now});
+    end
+    wait_idle();
+    walker_on = 1;
+    expect_reports(1, 0, 0, "PIN fill");
+    if (pins.size() != 1) fail($sformatf("%0d pinned entries after a PIN fill", pins.size()));
+    for (int k = 9; k < 30; k++) lookup(0, vpn_at(0, k * 512 + 21), EXPECT_ANY);
+    wait_idle();
+    lookup(0, vpn_at(0, 5 * 512 + 21), EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    if (pins.size() != 1) fail("PIN of a page pinned by its fill pinned it again");
+
+    // the second PIN fill of the set pins, the third meets the limit and is written unpinned
+    lookup(0, vpn_at(0, 40 * 512 + 21), EXPECT_MISS, -1, acc(), 1);
+    wait_idle();
+    lookup(0, vpn_at(0, 41 * 512 + 21), EXPECT_MISS, -1, acc(), 1);
+    wait_idle();
+    expect_reports(2, 1, 0, "PIN fills of one set");
+    lookup(0, vpn_at(0, 41 * 512 + 21), EXPECT_HIT, 1);
+    wait_idle();
+    set = set_of(e);
+    if (ones(row_pinned[set]) != PIN_WAYS) fail("set not at the pin limit after two PIN fills");
+
+    // superpage PIN fills up to the array's limit
+    for (int g = 3; g < 4 + SP_PINS; g++) begin
+      lookup(2, vpn_at(g, 7), EXPECT_MISS, -1, acc(), 1);
+      wait_idle();
+    end
+    expect_reports(2 + SP_PINS, 2, 0, "superpage PIN fills");
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+
+    // an invalidation between the walk and the fill drops it, queued or arriving with it
+    dropped_rounds = 0;
+    lookup(1, vpn_at(0, 'h33), EXPECT_ANY);
+    wait_idle();
+    walker_on = 0;
+    for (int offset = 0; offset < 24; offset++) begin
+      int dropped_before;
+      dropped_before = pin_reports[PIN_FILL_DROPPED];
+      void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h500 + offset)), e));
+      for (int r = 0; r < 12; r++) lookup(1, vpn_at(0, 'h33), EXPECT_HIT);
+      inval(inval_of(INV_VMID, 2));
+      for (int r = 0; r < 4; r++) lookup(1, vpn_at(0, 'h33), EXPECT_HIT);
+      fill_jobs.push_back('{fill: fill_of(e, 0, 1), due: now + offset, walked: now + offset});
+      wait_idle();
+      if (pin_reports[PIN_FILL_DROPPED] > dropped_before) dropped_rounds++;
+    end
+    walker_on = 1;
+    if (pin_waiting != 0) fail($sformatf("%0d PIN fills never reported", pin_waiting));
+    $display("PIN fills: %0d pinned, %0d at the limit, %0d dropped (%0d of 24 rounds)",
+             pin_reports[PIN_FILL_PINNED], pin_reports[PIN_FILL_LIMIT],
+             pin_reports[PIN_FILL_DROPPED], dropped_rounds);
+    if (dropped_rounds == 0 || dropped_rounds == 24) fail("invalidation sweep missed a case");
+    if (cover_pin_then_fill == 0) fail("no fill followed a pinned fill into its set");
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+  endtask
+
+  task automatic test_clean_copies();
+    tlb_entry_t clean;
+    tlb_entry_t dirty;
+    logic [VPN_W-1:0] page;
+    int set;
+    int taken;
+    walk_req_t walk;
+    hint_expected = 1;
+    page = vpn_at(0, 7 * 512 + 63);
+    void'(page_table(0, TAG_VPN_W'(page), clean));
+    dirty = clean;
+    dirty.dirty = 1'b1;
+    set = set_of(clean);
+
+    // a clean and a dirty copy side by side: a read takes the lowest way, a write the dirty one
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    fill_jobs.push_back('{fill: fill_of(dirty, 0), due: now, walked: now});
+    wait_idle();
+    if (copies(0, page, 0) != 2) fail("set does not hold the clean and the dirty copy");
+    lookup_lowest(0, page, acc());
+    lookup_lowest(0, page, acc(1));
+    wait_idle();
+
+    // a write that meets only the clean copy names it, and its fill overwrites it
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    taken = replace_taken;
+    lookup(0, page, EXPECT_MISS, -1, acc(1));
+    wait_idle();
+    if (!last_walk.replace.valid || last_walk.replace.pinned) fail("write miss named no clean way");
+    if (replace_taken != taken + 1) fail("write fill did not overwrite the clean way");
+    if (copies(0, page, 0) != 1 || copies(0, page, 1) != 0) fail("clean copy beside the dirty one");
+    lookup_lowest(0, page, acc(1));
+    wait_idle();
+
+    // the same over a pinned clean copy: the way keeps its pin, and a PIN write adds none
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    lookup(0, page, EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    taken = replace_pinned_taken;
+    lookup(0, page, EXPECT_MISS, -1, acc(1));
+    wait_idle();
+    if (!last_walk.replace.valid || !last_walk.replace.pinned) begin
+      fail("write miss named no pinned way");
+    end
+    if (replace_pinned_taken != taken + 1) begin
+      fail("write fill did not overwrite the pinned clean way");
+    end
+    if (ones(row_pinned[set]) != 1 || pins.size() != 1) fail("pinned copy lost or pinned twice");
+    if (copies(0, page, 1) != 0) fail("pinned clean copy beside the dirty one");
+    lookup(0, page, EXPECT_HIT, 1, acc(1), 1);
+    wait_idle();
+    if (pins.size() != 1) fail("PIN write of a pinned dirty copy pinned it again");
+
+    // a PIN write over a pinned clean copy completes from its fill without a second pin
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    pin_reports[PIN_FILL_PINNED] = 0;
+    pin_reports[PIN_FILL_LIMIT] = 0;
+    pin_reports[PIN_FILL_DROPPED] = 0;
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    lookup(0, page, EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    taken = replace_pinned_taken;
+    lookup(0, page, EXPECT_MISS, -1, acc(1), 1);
+    wait_idle();
+    expect_reports(1, 0, 0, "PIN write over a pinned clean copy");
+    if (replace_pinned_taken != taken + 1) fail("PIN write fill did not take the pinned clean way");
+    if (ones(row_pinned[set]) != 1 || pins.size() != 1) fail("PIN write fill pinned a second way");
+
+    // a way pinned after the lookup named it unpinned is kept, and the fill takes another
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    walker_on = 0;
+    lookup(0, page, EXPECT_MISS, -1, acc(1));
+    wait_idle();
+    walk = last_walk;
+    if (!walk.replace.valid || walk.replace.pinned) fail("write miss named no clean way");
+    lookup(0, page, EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    taken = replace_taken + replace_pinned_taken;
+    fill_jobs.push_back('{fill: fill_of(dirty, 0, 0, walk.replace), due: now, walked: now});
+    wait_idle();
+    walker_on = 1;
+    if (replace_taken + replace_pinned_taken != taken) begin
+      fail("fill took a way pinned since its lookup");
+    end
+    if (copies(0, page, 0) != 2 || ones(row_pinned[set]) != 1) fail("pinned clean copy not kept");
+
+    // a superpage write fill overwrites the clean superpage entry its lookup named
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    page = vpn_at(5, 63);
+    void'(page_table(0, TAG_VPN_W'(page), clean));
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    lookup(0, page, EXPECT_MISS, -1, acc(1));
+    wait_idle();
+    if (!last_walk.replace.valid || !last_walk.replace.superpage) begin
+      fail("superpage write named no entry");
+    end
+    if (superpage_copies(clean) != 1) fail("clean superpage copy beside the dirty one");
+    lookup(0, page, EXPECT_HIT, 1, acc(1));
+    wait_idle();
+    hint_expected = 0;
+    inval(inval_of(INV_ALL, 0));
     wait_idle();
   endtask
 
@@ -1890,24 +2386,24 @@ module lgn_main_tlb_tb #(
       pin_full_before = cover_pin_full;
       for (int k = 0; k < BURST; k++) begin
         void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h40 + k)), e));
-        fill_jobs.push_back('{fill: '{entry: e, ctx_idx: 0}, due: now + k, walked: now});
+        fill_jobs.push_back('{fill: fill_of(e, 0), due: now + k, walked: now});
       end
       pin_sent = 0;
       for (int c = 0; c < BURST && !pin_sent; c++) begin
         @(posedge clk);
         if (u_dut.fill_arrive && u_dut.fill_small && !u_dut.u_fill_queue.push) begin
-          fill_jobs.push_front('{fill: '{entry: pin_entry, ctx_idx: 0},
+          fill_jobs.push_front('{fill: fill_of(pin_entry, 0, 1),
                                due: now + SCAN_MIN_PERIOD - 1, walked: now});
           pin_sent = 1;
         end
       end
       if (!pin_sent) begin
-        fill_jobs.push_back('{fill: '{entry: pin_entry, ctx_idx: 0}, due: now, walked: now});
+        fill_jobs.push_back('{fill: fill_of(pin_entry, 0, 1), due: now, walked: now});
       end
       wait_idle();
       if (cover_pin_full > pin_full_before) pin_full_rounds++;
 
-      // the PIN is sent again by its command queue and finds its entry
+      // the PIN's fill pinned its entry, which a PIN sent again finds
       lookup(0, pin_page, EXPECT_HIT, -1, acc(), 1);
       wait_idle();
       if (pins.size() != 1)
@@ -2042,6 +2538,12 @@ module lgn_main_tlb_tb #(
     test_fill_burst();
     check_counts("fill bursts");
     do_reset();
+    test_pin_fills();
+    check_counts("PIN fills");
+    do_reset();
+    test_clean_copies();
+    check_counts("clean and dirty copies");
+    do_reset();
     test_fill_forwarding();
     check_counts("writes between the victim stage and the fill");
 
@@ -2096,6 +2598,11 @@ module lgn_main_tlb_tb #(
              cover_behind_touch, cover_behind_pin, cover_behind_clear, cover_behind_fill);
     $display("covered: %0d full clears with fills queued, %0d fills checked against the row model",
              cover_clear_all_queued, row_fills);
+    $display("covered: %0d fills over a clean way, %0d over a pinned one, %0d fills behind a pinned fill",
+             replace_taken, replace_pinned_taken, cover_pin_then_fill);
+    if (replace_taken == 0 || replace_pinned_taken == 0 || cover_pin_then_fill == 0) begin
+      fail("stimulus missed a fill over a named way or behind a pinned fill");
+    end
     if (cover_behind_touch == 0 || cover_behind_pin == 0 || cover_behind_clear == 0 ||
         cover_behind_fill == 0 || cover_clear_all_queued == 0) begin
       fail("stimulus missed a write between the victim stage and the fill");
