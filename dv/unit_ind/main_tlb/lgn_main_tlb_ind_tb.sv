@@ -147,6 +147,24 @@ module lgn_main_tlb_ind_tb;
   int unsigned stat_invals = 0;
   int unsigned stat_fills = 0;
   int unsigned stat_pins = 0;
+
+  // PIN fills: the command queue lets one wait at a time, and each ends in one report
+  int unsigned pin_waiting = 0;
+  tlb_fill_t pin_fill_data;
+  int unsigned pin_fill_cycle = 0;
+  int unsigned last_inval_out = 0;
+  bit inval_out_seen = 0;
+  int unsigned stat_pin_fills[pin_fill_status_e] = '{
+      PIN_FILL_PINNED: 0,
+      PIN_FILL_LIMIT: 0,
+      PIN_FILL_DROPPED: 0
+  };
+  int unsigned stat_hints = 0;
+
+  function automatic bit pin_fill_queued();
+    foreach (fill_queue[i]) if (fill_queue[i].fill.pin) return 1;
+    return 0;
+  endfunction
   int unsigned stat_pred_updates = 0;
   int unsigned stat_lanes_same_idx = 0;
   int unsigned stat_lanes_other_idx = 0;
@@ -466,6 +484,8 @@ module lgn_main_tlb_ind_tb;
     invals.delete();
     op_queue.delete();
     fill_queue.delete();
+    pin_waiting = 0;
+    inval_out_seen = 0;
     inval_out_count = 0;
     marker_count = 0;
     inval_done_count = 0;
@@ -757,19 +777,77 @@ module lgn_main_tlb_ind_tb;
           pm = pinned_match(r);
           if (pm >= 0 && !entries[pm].dead)
             fail($sformatf("op %0d missed a pinned entry %p", r.seq, entries[pm].e));
+          // a named copy is one the model holds, of the page, clean, and allowing the write with D
+          if (w.replace.valid) begin
+            automatic bit named = 0;
+            stat_hints++;
+            if (!r.op.req.req.access.write) fail($sformatf("read op %0d named a copy", r.seq));
+            foreach (entries[i]) begin
+              automatic tlb_entry_t d = entries[i].e;
+              d.dirty = 1'b1;
+              if (!entries[i].dead && tag_match(r.op, entries[i].e) && !entries[i].e.dirty &&
+                  perm_ok(r.op, d) && (is_superpage(entries[i].e) == w.replace.superpage))
+                named = 1;
+            end
+            if (!named) fail($sformatf("op %0d named a copy the model does not hold", r.seq));
+          end
           // results may come one a cycle, and one that finds the fill queue full is dropped, which the model allows
           if (walker_fills && !w.stale && $urandom_range(99) < 70) begin
             automatic queued_fill_t qf;
+            qf.fill = '0;
             qf.fill.entry = truth(int'(w.ctx_idx), w.req.req.vpn[TAG_VPN_W-1:0]);
             qf.fill.ctx_idx = w.ctx_idx;
+            qf.fill.pin = w.req.pin && pin_waiting == 0 && !pin_fill_queued() &&
+                !(fill_in.valid && fill_in.data.pin);
+            qf.fill.replace = w.replace;
             qf.due = cycle + $urandom_range(3, 40);
             fill_queue.push_back(qf);
           end
         end
       end
 
+      // PIN fills: arrival, then exactly one report
+      if (pin_fill.valid) begin
+        automatic int k3 = entry_index(pin_fill_data.entry);
+        automatic int unsigned limit = is_superpage(pin_fill_data.entry) ? SP_PIN_MAX :
+            TLB_PIN_WAYS_MAX;
+        automatic bit unsure = pin_fill_data.replace.valid || sync.inval_busy ||
+            (inval_out_seen && last_inval_out + 2 >= pin_fill_cycle);
+        if (pin_waiting == 0) fail("PIN fill report without a PIN fill");
+        else pin_waiting--;
+        stat_pin_fills[pin_fill.data.status]++;
+        case (pin_fill.data.status)
+          PIN_FILL_DROPPED: begin
+            if (!inval_out_seen || last_inval_out < pin_fill_cycle)
+              fail("PIN fill reported dropped with no invalidation since it arrived");
+          end
+          PIN_FILL_PINNED: begin
+            if (inval_out_seen && last_inval_out >= pin_fill_cycle)
+              fail("PIN fill reported pinned after an invalidation dropped it");
+            if (!unsure && pinned_in_group(pin_fill_data.entry) >= limit)
+              fail($sformatf("PIN fill pinned beyond the limit: %p", pin_fill_data.entry));
+            if (k3 >= 0) entries[k3].pinned = 1;
+          end
+          PIN_FILL_LIMIT: begin
+            if (inval_out_seen && last_inval_out >= pin_fill_cycle)
+              fail("PIN fill reported written after an invalidation dropped it");
+            if (!unsure && pinned_in_group(pin_fill_data.entry) < limit)
+              fail($sformatf("PIN fill under the limit written unpinned: %p", pin_fill_data.entry));
+          end
+          default: fail("PIN fill report of no known status");
+        endcase
+      end
+      if (fill_in.valid && fill_in.data.pin) begin
+        if (pin_waiting != 0) fail("PIN fill sent while another waits");
+        pin_waiting++;
+        pin_fill_data = fill_in.data;
+        pin_fill_cycle = cycle;
+      end
+
       // invalidation side effects
       if (inval_out.valid) begin
+        inval_out_seen = 1;
+        last_inval_out = cycle;
         if (inval_out_count >= invals.size()) fail("inval_out without an invalidation op");
         else if (inval_out.data != invals[inval_out_count].inval)
           fail("inval_out carries the wrong scope");
@@ -941,6 +1019,7 @@ module lgn_main_tlb_ind_tb;
 
   task automatic fill(int ci, tlb_entry_t e, int unsigned due = 0);
     queued_fill_t qf;
+    qf.fill = '0;
     qf.fill.entry = e;
     qf.fill.ctx_idx = CTX_IDX_W'(ci);
     qf.due = due;
@@ -1044,6 +1123,7 @@ module lgn_main_tlb_ind_tb;
 
   task automatic end_phase_checks(string name);
     wait_quiet();
+    if (pin_waiting != 0) fail($sformatf("%s: a PIN fill was never reported", name));
     foreach (credits_expected[p])
       if (credits_expected[p] != credits_seen[p])
         fail($sformatf(
@@ -3289,6 +3369,10 @@ module lgn_main_tlb_ind_tb;
         "main TLB: %0d second-probe hits placed within a range of cycles, %0d optional hits without an update",
         stat_loose_hits, stat_optional_hits);
     report_fill_races();
+    $display("main TLB: PIN fills %0d pinned, %0d at the limit, %0d dropped, %0d write misses named a copy",
+             stat_pin_fills[PIN_FILL_PINNED], stat_pin_fills[PIN_FILL_LIMIT],
+             stat_pin_fills[PIN_FILL_DROPPED], stat_hints);
+    if (stat_pin_fills[PIN_FILL_PINNED] == 0) fail("no PIN completed from its fill");
     if (errors == 0) $display("PASS");
     else $display("FAIL %0d errors", errors);
     $finish;
