@@ -122,6 +122,7 @@ module lgn_main_tlb
   logic fill_pin_queued;
   logic fill_pin_lost;
   logic set_fill_pinned;
+  logic fill_filtered;
   fill_slot_t fill_head;
   set_idx_t fill_set;
   set_idx_t fill_next_set;
@@ -225,7 +226,7 @@ module lgn_main_tlb
       .fill_i          (fill_go),
       .fill_set_i      (fill_set),
       .fill_entry_i    (fill_head.entry),
-      .fill_pin_i      (fill_head.pin),
+      .fill_pin_i      (fill_head.pin && !fill_filtered),
       .replace_i       (fill_head.replace),
       .replace_way_i   (fill_head.replace_way),
       .replace_pinned_i(fill_head.replace_pinned),
@@ -660,6 +661,20 @@ module lgn_main_tlb
       .pin_lost_o  (fill_pin_lost)
   );
 
+  // A fill that the active invalidation covers may still be cleared by its scan, so a PIN fill
+  // among them pins nothing and is reported dropped, and the command queue sends the PIN again.
+  entry_tag_t fill_head_tag;
+
+  assign fill_head_tag = '{
+          kind: fill_head.entry.kind,
+          vmid: fill_head.entry.vmid,
+          asid: fill_head.entry.asid,
+          is_global: fill_head.entry.is_global,
+          size: fill_head.entry.size,
+          vpn: fill_head.entry.vpn
+      };
+  assign fill_filtered = filter && inval_match(fill_head_tag, fill_head.entry.s1_size, filter_key);
+
   // End of every fill that a PIN waits on: written pinned, written unpinned at the pin limits, or
   // dropped by an invalidation or a full clear. The command queue lets one PIN wait at a time, so
   // no two ends meet in a cycle.
@@ -674,7 +689,11 @@ module lgn_main_tlb
     if (inval_now && ((fill_in.valid && fill_data.pin) || fill_pin_queued)) begin
       pin_end_status = PIN_FILL_DROPPED;
     end else if (fill_go && fill_head.pin) begin
-      pin_end_status = set_fill_pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+      if (fill_filtered) begin
+        pin_end_status = PIN_FILL_DROPPED;
+      end else begin
+        pin_end_status = set_fill_pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+      end
     end else if (sp_fill && fill_data.pin) begin
       if (sp_fill_pinned) begin
         pin_end_status = PIN_FILL_PINNED;

@@ -165,7 +165,7 @@ module lgn_main_tlb_sets
   assign head_state_plru = head_held ? held_plru_q : victim_plru_q;
 
   // The way named by a write's lookup is overwritten while its pin bit is still the one that the
-  // lookup saw, and a named pinned way keeps its pin. A PIN fill pins its way while the set holds
+  // lookup saw, and keeps the pin bit it has after the updates of the cycle. A PIN fill pins its way while the set holds
   // fewer than TLB_PIN_WAYS_MAX pinned ways. A fill whose hint is pinned never adds a pin, even
   // when the hint names no way of this set.
   logic replace_take;
@@ -183,9 +183,6 @@ module lgn_main_tlb_sets
   assign fill_way = replace_take ? replace_way_i : victim_way(
       head_state_valid, head_state_pinned, head_state_plru
   );
-  assign fill_pinned = replace_take ? replace_pinned_i : (fill_pin_i && !replace_pinned_i &&
-      (head_pinned_count < WAY_COUNT_W'(TLB_PIN_WAYS_MAX)));
-  assign fill_pinned_o = fill_pinned;
 
   // state of the set read in the previous cycle
   set_idx_t read_set_q;
@@ -226,6 +223,9 @@ module lgn_main_tlb_sets
   assign fill_merge = update && (read_set_q == fill_set_i);
   assign fill_base_valid = fill_merge ? update_valid : head_state_valid;
   assign fill_base_pinned = fill_merge ? update_pinned : head_state_pinned;
+  assign fill_pinned = replace_take ? fill_base_pinned[fill_way] : (fill_pin_i &&
+      !replace_pinned_i && (head_pinned_count < WAY_COUNT_W'(TLB_PIN_WAYS_MAX)));
+  assign fill_pinned_o = fill_pinned;
 
   always_comb begin
     fill_row_valid = fill_base_valid;
