@@ -350,6 +350,14 @@ module lgn_main_tlb_tb #(
     return -1;
   endfunction
 
+  // a fill written while an invalidation that covers it still scans may be cleared by the scan
+  function automatic bit scan_covers(input tlb_entry_t e);
+    foreach (invals[i]) begin
+      if (invals[i].strobe >= 0 && invals[i].done < 0 && model_covers(e, invals[i].inval)) return 1;
+    end
+    return 0;
+  endfunction
+
   // the named way while its pin bit is the one the lookup saw, else the ordinary victim
   function automatic bit replace_here(input tlb_fill_t f, input int set);
     if (!f.replace.valid || f.replace.superpage || f.replace.index[3]) return 0;
@@ -601,9 +609,10 @@ module lgn_main_tlb_tb #(
       take = replace_here(f, fill_set);
       way = take ? int'(f.replace.index[1:0]) :
           model_victim(row_valid[fill_set], row_pinned[fill_set], row_plru[fill_set]);
-      if (take) pinned = f.replace.pinned;
-      else pinned = f.pin && !(f.replace.valid && f.replace.pinned) &&
-          ones(row_pinned[fill_set]) < PIN_WAYS;
+      if (take) begin
+        pinned = (update && set == fill_set) ? update_pinned[way] : row_pinned[fill_set][way];
+      end else pinned = f.pin && !(f.replace.valid && f.replace.pinned) &&
+          ones(row_pinned[fill_set]) < PIN_WAYS && !scan_covers(f.entry);
       if (take && f.replace.pinned) begin
         replace_pinned_taken++;
         pin_replaced(row_entry[fill_set][way], f.entry);
@@ -614,7 +623,8 @@ module lgn_main_tlb_tb #(
       if (f.pin) begin
         if (pin_due) fail("two PIN fills end in one cycle");
         pin_due = 1;
-        pin_due_status = pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
+        if (scan_covers(f.entry)) pin_due_status = PIN_FILL_DROPPED;
+        else pin_due_status = pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
       end
       row_entry[fill_set][way] = f.entry;
       row_fills++;
@@ -2143,6 +2153,19 @@ module lgn_main_tlb_tb #(
       fill_jobs.push_back('{fill: fill_of(e, 0, 1), due: now + offset, walked: now + offset});
       wait_idle();
       if (pin_reports[PIN_FILL_DROPPED] > dropped_before) dropped_rounds++;
+    end
+    // a PIN fill written while a covering invalidation still scans pins nothing and is dropped
+    begin
+      int dropped_before;
+      dropped_before = pin_reports[PIN_FILL_DROPPED];
+      inval(inval_of(INV_VMID, 0));
+      while (!inval_if.valid) @(posedge clk);
+      void'(page_table(0, TAG_VPN_W'(vpn_at(0, 'h777)), e));
+      fill_jobs.push_back('{fill: fill_of(e, 0, 1), due: now + 6, walked: now + 6});
+      wait_idle();
+      if (pin_reports[PIN_FILL_DROPPED] != dropped_before + 1) begin
+        fail("PIN fill under a covering scan not dropped");
+      end
     end
     walker_on = 1;
     if (pin_waiting != 0) fail($sformatf("%0d PIN fills never reported", pin_waiting));

@@ -818,8 +818,8 @@ module lgn_main_tlb_ind_tb;
         stat_pin_fills[pin_fill.data.status]++;
         case (pin_fill.data.status)
           PIN_FILL_DROPPED: begin
-            if (!inval_out_seen || last_inval_out < pin_fill_cycle)
-              fail("PIN fill reported dropped with no invalidation since it arrived");
+            if (!sync.inval_busy && (!inval_out_seen || last_inval_out < pin_fill_cycle))
+              fail("PIN fill reported dropped with no invalidation active or since it arrived");
           end
           PIN_FILL_PINNED: begin
             if (inval_out_seen && last_inval_out >= pin_fill_cycle)
