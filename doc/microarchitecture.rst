@@ -360,7 +360,9 @@ left, and a scan step that is due wins over a forced fill, so a scan
 gets at least one cycle in four. A lookup that misses while a fill of
 its page is still queued can create a duplicate, which does no harm
 because a lookup takes the lowest matching way that allows the access
-and an invalidation clears every matching way. An invalidation waits at
+and an invalidation clears every matching way. The permission and D
+check of each way runs beside its tag compare, so the choice costs no
+second compare. An invalidation waits at
 the stage's input while the compare stage still holds an earlier
 request, so every earlier response has either left or is marked stale
 when it passes.
@@ -401,8 +403,14 @@ the same set reach them as follows:
 A pin or a scan clear of the set between the two stages thus changes
 the victim and the row that the write stage writes. A fill in a free
 slot is not granted while a PIN compares in its set, so the PIN never
-loses its way. A forced fill into that set may take the way, and the
-PIN then counts as a miss, walks and is retried. An invalidate-all
+loses its way. A forced fill into that set may take the way. A PIN
+that would pin a way then counts as a miss and walks, and its own fill
+pins the page. A PIN that finds its way pinned already, or its set at
+the limit, changes no pin bit and is answered beside the forced fill.
+A PIN of the compare stage and a fill of the same set therefore never
+both set a pin bit in one cycle, so neither limit check misses the
+other's pin. A fill in the cycle after a pinned fill of its set sees
+the new pin through the forwarded victim bits. An invalidate-all
 also drops every queued fill as it passes, and no fill is granted in
 the cycle of any invalidation, so no fill whose bits were registered
 before it is written. The clear of a quiesce in invalidate mode is an
@@ -418,11 +426,10 @@ neither waits for the grant.
 The walker has no ready signal, so a fill that arrives while the queue
 holds eight and none is written in that cycle is dropped. A forced fill
 is written in every cycle that is not a due scan step, so the queue
-stays full only while fills keep arriving in most cycles. When a PIN
-goes to the walker, the stage keeps its key, access and SUM bit, and the
-first fill of that page whose entry allows the access may take a ninth
-queue entry. The next cycle always writes a fill, so the ninth entry is
-free again before it can be needed. The queue has a tenth entry for a
+stays full only while fills keep arriving in most cycles. A fill with
+``pin`` set may take a ninth queue entry, so it is never dropped. The
+next cycle always writes a fill, so the ninth entry is free again before
+it can be needed, as long as only one PIN fill waits at a time. The queue has a tenth entry for a
 push in the cycle of a pop at that level, which the common FIFO refuses
 while it is full. A dropped fill still sets its size's sticky bit.
 
@@ -500,7 +507,8 @@ compare, with the update of the same cycle to that set forwarded. The
 compare stage writes back the whole row of the set it read (touch, pin
 or scan clear), and a fill writes the row of its own set, winning its
 own way and the PLRU bits when both meet in one set. A count of pinned
-ways, moved by PINs and scan clears, tells whether any way is pinned.
+ways, moved by PINs, PIN fills and scan clears, tells whether any way
+is pinned.
 
 TLB_SETS, SP_ENTRIES and TLB_FILLQ_DEPTH can be reduced below their
 package values for layout and proofs, never raised. TLB_SETS must be a
@@ -522,6 +530,97 @@ of the set's PLRU bits picks the upper half when set, bit 0 then picks
 way 3 over way 2 and bit 1 way 1 over way 0), and when that way is
 pinned, the lowest unpinned way. A hit or a fill points the bits away
 from the way it used.
+
+PIN fills
+^^^^^^^^^
+
+The walker sets ``pin`` on the fill of a walk that a fresh PIN waits
+on, and the main TLB pins that fill as it writes it. A 4 KiB or 2 MiB
+PIN fill is pinned in the write stage when its set holds fewer than
+TLB_PIN_WAYS_MAX pinned ways by the victim bits. A superpage PIN fill
+is pinned as it arrives when fewer than SP_PIN_MAX entries (half of a
+reduced array) are pinned, counting a PIN of the compare stage in the
+same cycle. A PIN fill that the limits refuse is written as an ordinary
+entry. The fill compares no tag with the ways of its set, so a PIN fill
+of a page that is already pinned in another way is written as a second
+pinned copy while the limit allows and unpinned otherwise. Both pinned
+copies count towards the limit, and an invalidation that covers the
+page clears both. This can happen only when the PIN's lookup skipped
+the size of the pinned copy, in the cycle after the first pin of the
+array, or when the lookup named another clean copy.
+
+Every fill with ``pin`` set that arrives at ``fill_in`` ends in exactly
+one report on ``pin_fill`` to the command queue, a one-cycle valid that
+the command queue always takes. The report is registered and leaves in
+the cycle after the end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Status
+     - End of the PIN fill
+   * - ``PIN_FILL_PINNED``
+     - Written pinned, including a write over a pinned clean copy that
+       keeps its pin.
+   * - ``PIN_FILL_LIMIT``
+     - Written unpinned, because the set or the superpage array is at
+       its pin limit.
+   * - ``PIN_FILL_DROPPED``
+     - Not written, because an invalidation or the full clear of a
+       quiesce passed while the fill was queued or in its arrival
+       cycle. A 4 KiB or 2 MiB PIN fill that the active invalidation's
+       filter covers at its write is also reported dropped and written
+       unpinned, because the invalidation's scan may still clear it.
+
+The command queue sends a PIN again after a dropped report. It lets one
+PIN wait at a time, so at most one PIN fill is queued or has its report
+due, and no two reports meet in one cycle. The checker asserts this
+rule at the port.
+
+Clean and dirty copies
+^^^^^^^^^^^^^^^^^^^^^^
+
+A write that matches only copies without D misses. When one of the
+matching ways or superpage entries fails only the D check, the miss
+names it to the walker in ``walk_req_t.replace``: the lowest such way
+of the probe's set, or else the lowest such superpage entry, with the
+pin bit it has at the lookup. A way that the active invalidation's
+filter covers is a miss and is never named. A hint found by the first
+probe waits with the request in its second-probe slot, and a clean way
+of the second probe's set takes its place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - A clean copy is named.
+   * - ``superpage``
+     - The copy is a superpage entry.
+   * - ``index``
+     - Superpage entry, or for the set-associative array the way in
+       bits 1:0 and 1 in bit 2 for the 2 MiB set.
+   * - ``pinned``
+     - The copy's pin bit at the lookup.
+
+The walker copies the hint of the walk's first request into
+``tlb_fill_t.replace``. A fill of the same size class and set as the
+hint (bit 2 of the index equal to the fill's 2 MiB size) overwrites the
+named way instead of the replacement victim when the way's pin bit still
+equals the hint's. A pinned way leaves only by an invalidation, which
+drops every queued fill and makes every walk in flight stale, so a way
+that is still pinned still holds the clean copy. An unpinned way may
+hold another unpinned entry by now, whose eviction is allowed. When the
+way's pin bit has changed, the fill takes its ordinary victim. A
+written way keeps the pin bit it has after the updates of its cycle,
+and a fill whose hint is pinned never adds a pin, so it leaves the
+pinned count unchanged. A PIN write fill over a pinned clean way
+reports ``PIN_FILL_PINNED`` without a second pin. The superpage array
+takes the named entry in the same way, except an entry that a PIN is
+hitting in that cycle.
 
 Walker and walk cache
 ~~~~~~~~~~~~~~~~~~~~~
