@@ -165,9 +165,9 @@ module lgn_main_tlb_sets
   assign head_state_plru = head_held ? held_plru_q : victim_plru_q;
 
   // The way named by a write's lookup is overwritten while its pin bit is still the one that the
-  // lookup saw, and keeps the pin bit it has after the updates of the cycle. A PIN fill pins its way while the set holds
-  // fewer than TLB_PIN_WAYS_MAX pinned ways. A fill whose hint is pinned never adds a pin, even
-  // when the hint names no way of this set.
+  // lookup saw, and keeps the pin bit it has after the updates of the cycle. A PIN fill pins its
+  // way while the set holds fewer than TLB_PIN_WAYS_MAX pinned ways. A fill whose hint is pinned
+  // never adds a pin, even when the hint names no way of this set.
   logic replace_take;
   logic [WAY_COUNT_W-1:0] head_pinned_count;
   logic fill_pinned;

@@ -159,7 +159,8 @@ module lgn_main_tlb_superpage
   assign write_index = replace_take ? replace_index : grant_index;
   assign write = fill_i && (replace_take || grant_valid);
   assign pin_room = (pinned_count_o + SP_COUNT_W'(pin_i)) < SP_COUNT_W'(SP_PIN_LIMIT);
-  assign fill_pinned = replace_take ? replace_pinned_i : (fill_pin_i && !replace_pinned_i && pin_room);
+  assign fill_pinned = replace_take ? replace_pinned_i :
+      (fill_pin_i && !replace_pinned_i && pin_room);
 
   always_comb begin
     write_entry = '0;
