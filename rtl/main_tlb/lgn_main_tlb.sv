@@ -675,52 +675,20 @@ module lgn_main_tlb
       };
   assign fill_filtered = filter && inval_match(fill_head_tag, fill_head.entry.s1_size, filter_key);
 
-  // End of every fill that a PIN waits on: written pinned, written unpinned at the pin limits, or
-  // dropped by an invalidation or a full clear. The command queue lets one PIN wait at a time, so
-  // no two ends meet in a cycle.
-  logic pin_end;
-  pin_fill_status_e pin_end_status;
-  logic pin_fill_valid_q;
-  pin_fill_status_e pin_fill_status_q;
-
-  always_comb begin
-    pin_end = 1'b1;
-    pin_end_status = PIN_FILL_DROPPED;
-    if (inval_now && ((fill_in.valid && fill_data.pin) || fill_pin_queued)) begin
-      pin_end_status = PIN_FILL_DROPPED;
-    end else if (fill_go && fill_head.pin) begin
-      if (fill_filtered) begin
-        pin_end_status = PIN_FILL_DROPPED;
-      end else begin
-        pin_end_status = set_fill_pinned ? PIN_FILL_PINNED : PIN_FILL_LIMIT;
-      end
-    end else if (sp_fill && fill_data.pin) begin
-      if (sp_fill_pinned) begin
-        pin_end_status = PIN_FILL_PINNED;
-      end else if (sp_written) begin
-        pin_end_status = PIN_FILL_LIMIT;
-      end
-    end else if (!fill_pin_lost) begin
-      pin_end = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pin_fill_valid_q <= 1'b0;
-    end else begin
-      pin_fill_valid_q <= pin_end;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pin_end) begin
-      pin_fill_status_q <= pin_end_status;
-    end
-  end
-
-  assign pin_fill.valid = pin_fill_valid_q;
-  assign pin_fill.data.status = pin_fill_status_q;
+  lgn_main_tlb_pin_report u_pin_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .drop_arrive_i (inval_now && fill_in.valid && fill_data.pin),
+      .drop_queued_i (inval_now && fill_pin_queued),
+      .set_written_i (fill_go && fill_head.pin),
+      .set_filtered_i(fill_filtered),
+      .set_pinned_i  (set_fill_pinned),
+      .sp_arrive_i   (sp_fill && fill_data.pin),
+      .sp_written_i  (sp_written),
+      .sp_pinned_i   (sp_fill_pinned),
+      .lost_i        (fill_pin_lost),
+      .pin_fill      (pin_fill)
+  );
 
   // split nested entries since the last full clear
   logic fill_split;
@@ -769,34 +737,23 @@ module lgn_main_tlb
   // size predictor updates
   logic sticky_new;
   logic predictor_new;
-  pred_update_t update_q;
 
   // a dropped fill still sets its size's bit, because the walk after its next miss fills the page
   assign sticky_new = fill_arrive && fill_small;
   // a stale request may name an entry since loaded for another context, so its hit moves nothing
   assign predictor_new = hit && s4_second_q && !s4_op_q.stale;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      update_q <= '0;
-    end else begin
-      update_q <= '0;
-      if (sticky_new) begin
-        update_q.sticky.valid <= 1'b1;
-        update_q.sticky.idx <= fill_data.ctx_idx;
-        update_q.sticky.set_seen_4k <= (fill_data.entry.size == PAGE_4K);
-        update_q.sticky.set_seen_2m <= (fill_data.entry.size == PAGE_2M);
-      end
-      if (predictor_new) begin
-        update_q.predictor.valid <= 1'b1;
-        update_q.predictor.idx <= s4_op_q.pred.idx;
-        update_q.predictor.first_2m <= (s4_size_q == PAGE_2M);
-      end
-    end
-  end
-
-  assign pred_out.valid = update_q.sticky.valid || update_q.predictor.valid;
-  assign pred_out.data  = update_q;
+  lgn_main_tlb_update u_update (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sticky_i       (sticky_new),
+      .sticky_idx_i   (fill_data.ctx_idx),
+      .sticky_size_i  (fill_data.entry.size),
+      .predictor_i    (predictor_new),
+      .predictor_idx_i(s4_op_q.pred.idx),
+      .predictor_2m_i (s4_size_q == PAGE_2M),
+      .pred_out       (pred_out)
+  );
 
   // status
   logic [PROBE_SLOTS-1:0] probe_stale;
@@ -817,6 +774,6 @@ module lgn_main_tlb
   assign perf.tlb_sram_read = (s4_valid_q && s4_read_q) || scan_compare;
 
   assign busy_o = s4_valid_q || (|probe_valid_q) || !rsp_empty || !fill_empty || inval_busy ||
-      inval_done || pred_out.valid || pin_fill_valid_q;
+      inval_done || pred_out.valid || pin_fill.valid;
 
 endmodule

@@ -95,7 +95,7 @@ bind lgn_main_tlb lgn_main_tlb_chk #(
     .rsp_ctx_pre(s4_rsp.ctx_pre),
     .s4_ctx_pre(s4_op_q.ctx.pre),
     .lookup_count(perf.tlb_lookup),
-    .predictor_update(update_q.predictor.valid)
+    .predictor_update(pred_out.data.predictor.valid)
 );
 
 bind lgn_main_tlb_inval lgn_main_tlb_inval_reset_chk u_reset_chk (.*);
