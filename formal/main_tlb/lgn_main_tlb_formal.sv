@@ -458,15 +458,105 @@ module lgn_main_tlb_formal
   a_page_req_not_walked :
   assert property (@(posedge clk_i) !initialized || !walk_out.valid || !walk_out.data.req.page_req);
 
-  // a fill never takes a pinned way or a pinned superpage entry
+  // a fill never takes a pinned way or a pinned superpage entry, except the one its lookup named
+  // pinned, which keeps its pin
   a_pin_kept :
   assert property (@(posedge clk_i) !initialized || !u_dut.u_sets.fill_i ||
-      !u_dut.u_sets.fill_base_pinned[u_dut.u_sets.fill_way]);
+      !u_dut.u_sets.fill_base_pinned[u_dut.u_sets.fill_way] || u_dut.u_sets.fill_pinned);
 
   a_sp_pin_kept :
-  assert property (@(posedge clk_i) !initialized || !u_dut.u_superpage.fill_i ||
-      !u_dut.u_superpage.grant_valid ||
-      (u_dut.u_superpage.pinned_q & u_dut.u_superpage.grant) == '0);
+  assert property (@(posedge clk_i) !initialized || !u_dut.u_superpage.write ||
+      (u_dut.u_superpage.pinned_q & u_dut.u_superpage.write_entry) == '0 ||
+      u_dut.u_superpage.fill_pinned);
+
+  // pin count and limits: the registered count is the number of pinned ways, no set holds more
+  // than TLB_PIN_WAYS_MAX of them, and the superpage array no more than its limit
+  localparam int unsigned PIN_COUNT_W = $clog2(TLB_SETS * TLB_WAYS + 1);
+  localparam int unsigned SP_COUNT_W = $clog2(SP_ENTRIES + 1);
+
+  logic [PIN_COUNT_W-1:0] pinned_ways;
+  logic pin_ways_ok;
+  logic [SP_COUNT_W-1:0] pinned_superpages;
+
+  always_comb begin
+    pinned_ways = '0;
+    pin_ways_ok = 1'b1;
+    for (int s = 0; s < TLB_SETS; s++) begin
+      logic [2:0] in_set;
+      in_set = '0;
+      for (int w = 0; w < TLB_WAYS; w++) begin
+        in_set = in_set + 3'(u_dut.u_sets.pinned_q[s][w]);
+        pinned_ways = pinned_ways + PIN_COUNT_W'(u_dut.u_sets.pinned_q[s][w]);
+      end
+      if (in_set > 3'(TLB_PIN_WAYS_MAX)) begin
+        pin_ways_ok = 1'b0;
+      end
+    end
+    pinned_superpages = '0;
+    for (int i = 0; i < SP_ENTRIES; i++) begin
+      pinned_superpages = pinned_superpages + SP_COUNT_W'(u_dut.u_superpage.pinned_q[i]);
+    end
+  end
+
+  // helper of the count: the pin bits read for the compare stage or the scan compare are the row's
+  logic pin_read_ok;
+
+  always_comb begin
+    pin_read_ok = 1'b1;
+    for (int s = 0; s < TLB_SETS; s++) begin
+      if (u_dut.u_sets.read_set_q == SET_W'(s) &&
+          u_dut.u_sets.read_pinned_q != u_dut.u_sets.pinned_q[s]) begin
+        pin_read_ok = 1'b0;
+      end
+    end
+  end
+
+  a_pin_read :
+  assert property (@(posedge clk_i) !initialized ||
+      !((u_dut.s4_valid_q && u_dut.s4_read_q) || u_dut.u_inval.compare_q) || pin_read_ok);
+
+  a_pin_count :
+  assert property (@(posedge clk_i) !initialized || u_dut.u_sets.pin_count_q == pinned_ways);
+
+  a_pin_ways :
+  assert property (@(posedge clk_i) !initialized || pin_ways_ok);
+
+  a_pin_superpages :
+  assert property (@(posedge clk_i) !initialized ||
+      pinned_superpages <= SP_COUNT_W'(u_dut.SP_PIN_LIMIT));
+
+  // a fill whose lookup named a pinned way leaves the pinned count as it found it
+  a_pin_replace :
+  assert property (@(posedge clk_i) !initialized || !u_dut.u_sets.fill_i ||
+      !u_dut.fill_head.replace_pinned ||
+      u_dut.u_sets.fill_pinned == u_dut.u_sets.fill_base_pinned[u_dut.u_sets.fill_way]);
+
+  a_pin_sp_replace :
+  assert property (@(posedge clk_i) !initialized || !u_dut.u_superpage.write ||
+      !u_dut.u_superpage.replace_pinned_i ||
+      u_dut.u_superpage.fill_pinned == u_dut.u_superpage.pinned_q[u_dut.u_superpage.write_index]);
+
+  // The command queue lets one PIN wait at a time, so a PIN fill arrives only after the report of
+  // the one before. Each PIN fill that arrives is then reported exactly once: a report comes only
+  // for a PIN fill that waits, and every waiting PIN fill is queued or has its report due.
+  logic [1:0] pin_waiting;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pin_waiting <= '0;
+    end else begin
+      pin_waiting <= pin_waiting + 2'(fill_valid_i && fill_i.pin) - 2'(pin_fill.valid);
+    end
+  end
+
+  assume property (@(posedge clk_i) !fill_valid_i || !fill_i.pin || pin_waiting == '0);
+
+  a_pin_fill_owed :
+  assert property (@(posedge clk_i) !initialized || !pin_fill.valid || pin_waiting == 2'd1);
+
+  a_pin_fill_once :
+  assert property (@(posedge clk_i) !initialized ||
+      pin_waiting == 2'(u_dut.u_fill_queue.pin_queued_q) + 2'(u_dut.u_pin_report.valid_q));
 
   // victim stage: the bits that the write stage uses are the row of the head's set, and the fill
   // queue's copy of its sets follows the queue
