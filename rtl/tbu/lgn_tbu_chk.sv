@@ -60,14 +60,14 @@ module lgn_tbu_chk
     input logic          [MB_IDX_W-1:0] rsp_slot,
 
     // internal state
-    input logic [TBL_COUNT_W-1:0]      epoch_count   [2],
-    input logic [  TBL_DEPTH-1:0]      table_valid,
-    input logic                        aw_order_full,
-    input logic                        aw_order_empty,
-    input logic                        aw_order_push,
-    input logic                        aw_order_pop,
-    input logic                        stalled,
-    input logic                        idle
+    input logic [TBL_COUNT_W-1:0] epoch_count   [2],
+    input logic [  TBL_DEPTH-1:0] table_valid,
+    input logic                   aw_order_full,
+    input logic                   aw_order_empty,
+    input logic                   aw_order_push,
+    input logic                   aw_order_pop,
+    input logic                   stalled,
+    input logic                   idle
 );
 
   default clocking cb @(posedge clk_i);
@@ -168,6 +168,26 @@ module lgn_tbu_chk
 
   assert property (aw_order_pop |-> !aw_order_empty)
   else $error("AW order queue underflow");
+
+  // downstream transactions in flight, counted from the port
+  localparam int unsigned FLIGHT_W = TBL_COUNT_W + 1;
+  logic [FLIGHT_W-1:0] in_flight;
+  logic [FLIGHT_W-1:0] flight_up;
+  logic [FLIGHT_W-1:0] flight_down;
+  assign flight_up = FLIGHT_W'(dn_ar_valid && dn_ar_ready) + FLIGHT_W'(dn_aw_valid && dn_aw_ready);
+  assign flight_down = FLIGHT_W'(dn_r_valid && dn_r_ready && dn_r_last) +
+      FLIGHT_W'(dn_b_valid && dn_b_ready);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + flight_up - flight_down;
+    end
+  end
+
+  assert property (in_flight <= FLIGHT_W'(DS_OUTSTANDING))
+  else $error("more downstream transactions in flight than the port's limit");
 
   // invariants
   assert property ((epoch_count[0] <= TBL_COUNT_W'(TBL_DEPTH)) &&
