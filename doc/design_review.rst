@@ -14,7 +14,11 @@ the context cache's registered replay grant, the TBU's registered epoch
 completions and the walker's slot payload without reset. That review had
 the requirements, the plan and the changed microarchitecture, and no
 RTL. Rows PR1 to PR5 come from a review of the page-request interface in
-the plan, made with the requirements and the whole plan. Rows M1 to M5
+the plan, made with the requirements and the whole plan. DR31 and DR32
+are faults of the built release, and DL4 comes from the review of dirty
+logging in the plan. DR33 to DR42 come from a review of their fixes and
+of the start-up count of the clock enables, made with the requirements,
+the specification and a description of the changes, and no RTL. Rows M1 to M5
 come from the protocol models, which the document "Protocol models"
 describes. Each model variant undoes one decision and must show its
 counterexample. Every finding below was confirmed and fixed in the plan,
@@ -481,3 +485,139 @@ covers it.
        eight commands after its SYNC with no other SYNC between, and the
        known-issues list states the limit.
      - ``top_prq_races`` PrgrNotEarlyPastSecondSyncOrWindow
+   * - DR31
+     - A read hit whose handshake falls in the cycle after its channel
+       chose a table entry finds the downstream address register taken
+       by the staged entry, joins the table and issues through the issue
+       stage, 4 cycles after its handshake.
+     - missed target
+     - A hit that is free to issue takes the register in its handshake
+       cycle past the staged entry. The staged entry does not take the
+       register in a cycle with a handshake, and the channel then holds
+       AxREADY low until it has, so it waits at most once.
+     - ``top_latency`` HitAfterTableChoice, ``top_issue_stage``,
+       ``tbu_unit``, ``make formal`` ``tbu_order`` yield
+   * - DR32
+     - A PIN that misses walks, and the command queue sends it again so
+       that its lookup pins the filled entry. Fills of other pages of the
+       set evict the entry before each of the four resends, and the PIN
+       ends with FAULT on a mapped page.
+     - rule broken (PIN status)
+     - The fill of the PIN's walk is written pinned, never dropped for a
+       full fill queue, and the PIN completes from its fill. The resend
+       loop is gone.
+     - ``top_pin_fill_race`` (three seeds), ``main_tlb_unit``,
+       ``main_tlb_ind``, ``ptw_unit``, ``cmdq_unit``, ``make formal``
+       ``main_tlb`` pin and pin_count, ``cmdq`` pin, ``ptw``
+   * - DL4
+     - A read or a prefetch fills a clean entry of a page, and the
+       write's dirty fill goes to another way. Every later lookup takes
+       the lowest matching way, the clean one, so each micro-TLB miss of
+       a write walks again, and a pinned clean entry never leaves.
+     - missed target (throughput, walk efficiency, pinned latency)
+     - A lookup prefers a matching entry that allows the access, and the
+       fill of a write whose lookup matched an entry that failed only
+       the D check overwrites that entry and keeps its pin. The same
+       holds in the superpage array and the micro-TLB.
+     - ``top_dirty_fill``, ``tbu_unit`` (directed_utlb_overwrite,
+       directed_utlb_choice), ``main_tlb_unit``, ``main_tlb_ind``,
+       ``make formal`` ``tbu_utlb`` (``a_one_entry_a_page``)
+   * - DR33
+     - With IDLE_HYST = 0 a quiesce exits. The start-up count turns every
+       enable on in the first cycle after the hold ends, where the
+       specification said that an enable is on only in active cycles, so
+       a model counts one more gated idle cycle per exit.
+     - rule broken (specification)
+     - The specification states that every enable is on in the last
+       cycle of reset and in the first cycle after a hold ends, that
+       these cycles do not start the IDLE_HYST count and are not gated
+       idle cycles.
+     - ``top_reset`` ReadiesAfterResetAndQuiesce, ``top_power``,
+       ``lgn_pwr_ctrl_chk`` (``a_wake_reset``, ``a_wake_hold``,
+       ``a_enable_rule``) in every top-level simulation
+   * - DR34
+     - An answer arrives as its channel chooses another entry E. A free
+       hit then makes E wait, E issues, and a second hit makes the
+       answer wait in the stage. The answer issues 4 cycles later than
+       alone, 11 cycles in all.
+     - missed target
+     - A free answer that meets a register with room and cannot take it
+       holds AxREADY low until it has, and is the next entry chosen, so
+       it takes at most 2 cycles more than alone.
+     - ``tbu_unit`` directed_answer_held, ``top_issue_stage``
+       AnswerInHandshakeCycle, ``make formal`` ``tbu_order`` answer
+   * - DR35
+     - With 31 reads outstanding and an entry in the issue stage, a free
+       hit takes the register. The staged entry then issues as the 33rd
+       transaction, or waits past its bound.
+     - rule broken (outstanding limit)
+     - No fix. Every accepted transaction holds one of the 32 table
+       places from its handshake, so ARREADY is low in this case. The
+       specification now says so.
+     - ``lgn_tbu_chk`` (downstream transactions in flight) in every
+       simulation that contains a TBU
+   * - DR36
+     - The old binding sentence binds a head-of-order table entry that
+       holds a translation, the new one binds table entries only in the
+       issue stage. A flip marker that meets such an entry has two
+       readings. A free hit also did not wait for a same-ID read still
+       sending its local error response.
+     - rule broken (specification)
+     - A transaction is bound when it is chosen to issue, and a free hit
+       needs no earlier same-ID read in the table, a read sending its
+       error response included.
+     - ``make formal`` ``tbu_epoch`` bind_fresh (``a_bind_fresh``),
+       ``top_issue_stage`` HitPastStagedReadAtFlip and
+       SameIdHitBehindStagedRead
+   * - DR37
+     - An invalidation of a VMID starts its scan, and the next command,
+       a PIN of a page of that VMID, walks. Its pinned fill lands in a
+       set that the scan has not reached and the PIN completes OK, then
+       the scan clears the pinned entry.
+     - rule broken (PIN lost)
+     - The command queue sends a PIN only when no TLB invalidation is
+       active. A PIN fill that an active invalidation covers is written
+       unpinned and reported dropped, so the PIN is sent again.
+     - ``cmdq_unit``, ``main_tlb_unit``, ``main_tlb_ind_seed120``,
+       ``make formal`` ``cmdq``
+   * - DR38
+     - A privileged read of a page with U=0 starts a walk, and a PIN, an
+       unprivileged read, attaches to it. The PIN fails its own check and
+       ends with FAULT, but the walk's fill is written pinned.
+     - rule broken (pin count)
+     - The fill carries the pin only when the PIN's own checks pass on
+       the walk's result.
+     - ``ptw_unit``
+   * - DR39
+     - A write matches only a clean 1 GiB entry, and its walk now gives a
+       2 MiB leaf after a table change. The fill cannot overwrite the
+       superpage entry from the set-associative array.
+     - data corruption if followed literally
+     - The fill overwrites the named entry only when it belongs in the
+       same array and set, and takes a victim otherwise.
+     - ``main_tlb_unit``, ``main_tlb_ind``
+   * - DR40
+     - A write matches an unpinned clean superpage entry, and a PIN of
+       another page then takes that entry as its victim and pins it. The
+       write's fill would overwrite the pinned entry.
+     - rule broken (pin lost)
+     - The rule that a fill takes a victim when its named entry has been
+       pinned since the lookup holds in the superpage array too.
+     - ``main_tlb_unit``, ``main_tlb_ind``
+   * - DR41
+     - A set holds two pinned ways, one a clean copy of page P. A PIN
+       with WRITE=1 of P overwrites the pinned clean way. Read literally,
+       the limit gives LIMIT, and the entry is said not to be pinned.
+     - rule broken (PIN status)
+     - A fill that overwrites a pinned entry of its own page adds no pin,
+       and LIMIT is given only when a pin would be added.
+     - ``top_dirty_fill`` WritePinOfCleanPin, ``main_tlb_unit``
+   * - DR42
+     - A write's fill overwrites micro-TLB entry k in the cycle in which
+       an instruction fetch hits k's old contents. The fetch reads its
+       page through the index registered at its handshake, one cycle
+       later, and could take the new page, which forbids execution.
+     - data corruption (if the page were read late)
+     - No fix. The micro-TLB keeps the old translation of an entry written
+       in the handshake cycle for the next cycle, and the hit uses it.
+     - ``tbu_unit`` directed_utlb_overwrite_race
