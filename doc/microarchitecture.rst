@@ -653,6 +653,14 @@ the end of the ring and at the end of a 4 KiB page (256 commands), so no
 walker-port read crosses a page. Invalidations are sent into the pipeline, PIN uses
 the command queue's credit, and RESUME goes straight to the named TBU.
 
+A TLB invalidation is sent only when the previous one has finished its
+scan in the main TLB, and a PIN waits in the same way, each time it is
+sent. The main TLB treats every hit that an active invalidation covers
+as a miss, and the scan clears entries it has not yet reached, so a PIN
+that ran during the scan could complete OK and lose its pinned entry
+afterwards. The queue counts invalidations sent and not yet reported
+done, and both kinds of operation wait until that count is zero.
+
 A PIN that hits in the main TLB ends with the answer of that stage
 (``pin_done`` set, status OK or PIN_LIMIT), and a FAULT answer ends it
 with PIN_STATUS FAULT. A fresh OK answer from the walker means that the

@@ -335,6 +335,11 @@ module lgn_cmdq_formal
   a_pin_again :
   assert property (@(posedge clk_i) !initialized || !pin_sent_again || u_dut.exec_q == X_PIN);
 
+  // no PIN leaves while an invalidation taken earlier has not finished its scan
+  a_pin_inval_finished :
+  assert property (@(posedge clk_i) !initialized || !op_out.valid ||
+      op_out.data.kind != COP_PIN || inval_open == '0);
+
   // the register block writes a resume only while there is room
   assume property (@(posedge clk_i) !resume_valid_i || !u_dut.register_full);
 

@@ -413,8 +413,11 @@ module lgn_cmdq
   assign sync_done = ((exec_q == X_SYNC_EPOCH) && (&sync.prev_epoch_empty) && !sync_msi) ||
       ((exec_q == X_SYNC_MSI_WAIT) && mem_wr.rsp_valid && !mem_wr.rsp_err);
   assign ahead_en = (exec_q >= X_SYNC_INVAL);
-  assign op_load = flush_load || (exec_q == X_INVAL && !op_valid_q && inval_count_q == '0) ||
-      (exec_q == X_PIN && !op_valid_q);
+
+  // a PIN waits for the last invalidation's scan like the next invalidation does, because the
+  // main TLB misses on entries that an active scan covers and the scan would clear its fill
+  assign op_load = flush_load || (exec_q inside {X_INVAL, X_PIN} && !op_valid_q &&
+                                  inval_count_q == '0);
 
   always_comb begin
     retire = 1'b0;

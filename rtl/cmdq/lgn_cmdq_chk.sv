@@ -119,6 +119,11 @@ module lgn_cmdq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) inval_count <= 2'd1)
   else $error("more than one invalidation outstanding");
 
+  a_pin_after_scan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op.kind == COP_PIN |-> inval_count == '0)
+  else $error("PIN operation while an invalidation has not finished its scan");
+
   a_resume_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resume_valid |-> !resume_full)
   else $error("resume register write lost, queue full");

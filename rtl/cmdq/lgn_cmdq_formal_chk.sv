@@ -177,6 +177,11 @@ module lgn_cmdq_formal_chk
       op_valid && op_ready && op_kind == COP_PIN |-> !pin_open)
   else $error("second pin before the first was answered");
 
+  a_pin_inval_finished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      op_valid && op_kind == COP_PIN |-> inval_open == 0)
+  else $error("PIN operation while an invalidation has not finished");
+
   a_one_inval :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inval_open <= 1)
   else $error("more than one invalidation outstanding");

@@ -82,6 +82,7 @@ module lgn_cmdq_tb;
   int   register_pct = 0;
   int   accept_pct = 70;
   int   pattern_pct = 33;
+  int   scan_cycles = 0;
   logic software_on = 1'b0;
 
   // commands and what the testbench knows of each
@@ -437,6 +438,8 @@ module lgn_cmdq_tb;
   int unsigned pin_fill_due;
   pin_fill_status_e pin_fill_answer;
   int unsigned inval_outstanding;
+  int unsigned inval_done_at;
+  int unsigned pin_sent_at[$];
 
   always @(negedge clk) begin
     op.ready <= rst_n && ($urandom_range(0, 99) < op_ready_pct);
@@ -775,6 +778,8 @@ module lgn_cmdq_tb;
           end else begin
             if (pin_due != NEVER || pin_fill_due != NEVER)
               fail("PIN issued while one is outstanding");
+            if (inval_outstanding != 0) fail("PIN issued while an invalidation is outstanding");
+            pin_sent_at.push_back(cycle);
             if (issues > cur.pin_tries + 1) begin
               fail("PIN sent again after its last answer");
             end else begin
@@ -794,7 +799,7 @@ module lgn_cmdq_tb;
         end
         if (op.data.kind == COP_INVAL) begin
           int unsigned done;
-          done = cycle + $urandom_range(1, 16);
+          done = cycle + ((scan_cycles != 0) ? scan_cycles : $urandom_range(1, 16));
           inval_due.push_back(done);
           inval_outstanding++;
           for (int i = 0; i < 4; i++) begin
@@ -806,6 +811,7 @@ module lgn_cmdq_tb;
       end
       if (sync.inval_done) begin
         inval_outstanding--;
+        inval_done_at = cycle;
         if (inval_outstanding == 0) flush_inval_pending = 1'b0;
       end
       if (pin.valid) begin
@@ -1265,6 +1271,56 @@ module lgn_cmdq_tb;
     start_ring(4, 48'h0000_3000_0000);
     repeat (2000) @(negedge clk);
     drain_ring(20000);
+
+    // a PIN behind an invalidation whose scan runs for 2,048 cycles waits for the scan's end
+    start_ring(3, 48'h0000_5000_0000);
+    software_on  = 1'b0;
+    register_pct = 0;
+    op_ready_pct = 100;
+    scan_cycles  = 2048;
+    for (int trial = 0; trial < 2; trial++) begin
+      meta_t inval_cmd;
+      meta_t pin_cmd;
+      int unsigned trial_start;
+      inval_cmd = make_meta(make_command(OP_INVAL_VMID));
+      pin_cmd = make_meta(make_command(OP_PIN));
+      pin_cmd.pin_tries = trial;
+      for (int i = 0; i <= PIN_PLAN_MAX; i++) begin
+        pin_cmd.pin_plan[i] = '{
+            answer: '{pin_done: 1'b0, stale: 1'b0, status: XS_OK},
+            fill: 1'b1,
+            fill_status: (i < trial) ? PIN_FILL_DROPPED : PIN_FILL_PINNED,
+            fill_first: 1'b0
+        };
+      end
+      @(negedge clk);
+      trial_start = cycle;
+      pin_sent_at.delete();
+      ring[tail_sw] = inval_cmd;
+      tail_sw = next(tail_sw);
+      ring[tail_sw] = pin_cmd;
+      tail_sw = next(tail_sw);
+      written += 2;
+      drain_ring(3 * scan_cycles);
+      if (pin_sent_at.size() != trial + 1) begin
+        fail($sformatf(
+             "PIN behind a scan sent %0d times, expected %0d", pin_sent_at.size(), trial + 1));
+      end else if (inval_done_at < trial_start + scan_cycles) begin
+        fail("scan ahead of the PIN finished early");
+      end else if (pin_sent_at[0] <= inval_done_at) begin
+        fail($sformatf(
+             "PIN sent in cycle %0d, before the scan ahead of it ended in cycle %0d",
+             pin_sent_at[0],
+             inval_done_at
+             ));
+      end else if (pin_sent_at[0] > inval_done_at + 8) begin
+        fail($sformatf(
+             "PIN sent %0d cycles after the scan ahead of it ended", pin_sent_at[0] - inval_done_at
+             ));
+      end
+      if (csr.pin_status !== PIN_OK) fail("PIN behind a scan did not end OK");
+    end
+    scan_cycles = 0;
     repeat (100) @(negedge clk);
 
     $display(
