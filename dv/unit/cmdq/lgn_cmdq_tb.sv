@@ -1302,11 +1302,11 @@ module lgn_cmdq_tb;
       tail_sw = next(tail_sw);
       written += 2;
       drain_ring(3 * scan_cycles);
-      if (pin_sent_at.size() != trial + 1) begin
+      if (inval_outstanding != 0 || inval_done_at < trial_start + scan_cycles) begin
+        fail("PIN behind a scan completed before the scan ended");
+      end else if (pin_sent_at.size() != trial + 1) begin
         fail($sformatf(
              "PIN behind a scan sent %0d times, expected %0d", pin_sent_at.size(), trial + 1));
-      end else if (inval_done_at < trial_start + scan_cycles) begin
-        fail("scan ahead of the PIN finished early");
       end else if (pin_sent_at[0] <= inval_done_at) begin
         fail($sformatf(
              "PIN sent in cycle %0d, before the scan ahead of it ended in cycle %0d",
