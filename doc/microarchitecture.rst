@@ -568,7 +568,12 @@ Walker and walk cache
 
 The walker allocates one of eight walk slots for a request, or
 attaches the request to an active walk with the same kind, VMID, ASID,
-4 KiB page and access type whose requests are not stale. The slots share
+4 KiB page and access type whose requests are not stale. The access
+type includes the privilege bit, and the key also holds the context's
+SUM and A/D-update enable and the request's prefetch flag, so the
+walk's permission and A/D checks are those of every request on it. A
+PIN therefore never joins a privileged walk whose page it may not use,
+nor a prefetch walk, which sets no A or D bit. The slots share
 one walk-cache lookup port, one memory read port and one PTE stage,
 each used once per cycle, so the eight walks advance together.
 
@@ -588,7 +593,9 @@ on its own, queues the main-TLB fill and fills the walk cache. A walk
 whose requests are stale fills nothing. The fill carries the replace
 hint of the request that started the walk, and its pin flag is set when
 a PIN is among the requests the walk answers, whether the PIN started
-the walk or joined it. Before a fault response leaves,
+the walk or joined it. A fill leaves only after a walk without a fault,
+and every request on a walk is given the walk's status, so a PIN on a
+filled walk is answered OK. Before a fault response leaves,
 the walker asks the fault queue for a record slot and learns in the same
 cycle whether the transaction stalls or terminates. Each attached
 request keeps the STALL, SUPPRESS, PIDE and PRE bits of its own context,

@@ -553,11 +553,14 @@ module lgn_ptw_formal
       (owned[watch_slot] && WAITER_COUNT_W'(watch_pos) < waiter_count[watch_slot] &&
        respond_index[watch_slot] <= watch_pos && waiter_mark[watch_slot][watch_pos]));
 
-  // a request joins only a walk of its kind, VMID, ASID, page and access, with its stale flag
+  // a request joins only a walk of its kind, VMID, ASID, page and access, with its stale flag,
+  // and with the privilege, SUM, A/D-update enable and prefetch flag that decide its own checks
   function automatic logic same_walk(input walk_slot_t slot, input walk_req_t req);
     return slot.key.mode == req.ctx.mode && slot.key.vmid == req.ctx.vmid &&
         slot.key.asid == req.ctx.asid && slot.key.vpn == req.req.req.vpn &&
-        slot.key.access == req.req.req.access && slot.stale == req.stale;
+        slot.key.access == req.req.req.access && slot.key.sum == req.ctx.sum &&
+        slot.key.ade == req.ctx.ade && slot.key.prefetch == req.req.req.prefetch &&
+        slot.stale == req.stale;
   endfunction
 
   logic merge_ok;
@@ -630,6 +633,12 @@ module lgn_ptw_formal
   a_pin_watched :
   assert property (@(posedge clk_i) !initialized || !fill_to_watch || !watch_pin || watch_stale ||
       fill_out.data.pin);
+
+  // a PIN on a walk whose fill has left passed the walk's checks, which are its own, so a pinned
+  // fill never stays behind a PIN that ends with a fault
+  a_pin_fill_ok :
+  assert property (@(posedge clk_i) !initialized || !answered || !watch_pin || !watch_filled ||
+      rsp_out.data.status == XS_OK);
 
   // a PIN's OK answer is fresh exactly when its walk's fill has left
   a_pin_answer :

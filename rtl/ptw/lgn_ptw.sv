@@ -124,6 +124,8 @@ module lgn_ptw
   logic attach;
   logic allocate;
 
+  // the key holds the privilege, SUM, A/D-update enable and prefetch flag, so every request on a
+  // walk is checked as the walk was, and a PIN never joins a prefetch walk, which sets no A bit
   always_comb begin
     for (int i = 0; i < WALK_SLOTS; i++) begin
       walk_key_t slot_key;

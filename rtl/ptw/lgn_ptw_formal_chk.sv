@@ -282,11 +282,14 @@ module lgn_ptw_formal_chk
   assert property (updated_valid |-> keeps(slot_q[updated_slot[SLOT_W-1:0]], updated))
   else $error("update result changed the walk's key or stale flag, or freed its slot");
 
-  // a request joins only a walk of its kind, VMID, ASID, page and access, with its stale flag
+  // a request joins only a walk of its kind, VMID, ASID, page and access, with its stale flag,
+  // and with the privilege, SUM, A/D-update enable and prefetch flag that decide its own checks
   function automatic logic same_walk(input walk_slot_t slot, input walk_req_t req);
     return slot.key.mode == req.ctx.mode && slot.key.vmid == req.ctx.vmid &&
         slot.key.asid == req.ctx.asid && slot.key.vpn == req.req.req.vpn &&
-        slot.key.access == req.req.req.access && slot.stale == req.stale;
+        slot.key.access == req.req.req.access && slot.key.sum == req.ctx.sum &&
+        slot.key.ade == req.ctx.ade && slot.key.prefetch == req.req.req.prefetch &&
+        slot.stale == req.stale;
   endfunction
 
   logic merge_ok;
@@ -524,6 +527,13 @@ module lgn_ptw_formal_chk
   a_pin_fill :
   assert property (fill_valid |-> fill_pin == fresh_pin)
   else $error("fill pin flag differs from a fresh PIN on its walk");
+
+  // a PIN on a walk whose fill has left passed the walk's checks, which are its own, so a pinned
+  // fill never stays behind a PIN that ends with a fault
+  a_pin_fill_ok :
+  assert property (rsp_valid && rsp_data.req.pin && place_filled[answer_tag] |->
+      rsp_data.status == XS_OK)
+  else $error("PIN answered with a fault after its walk's fill");
 
   // a PIN's OK answer is fresh exactly when its walk's fill has left
   a_pin_answer :

@@ -1119,6 +1119,75 @@ task automatic test_pin();
   latency_max = 12;
 endtask
 
+task automatic expect_status(string name, walk_req_t request, xlate_status_e want);
+  longint unsigned id;
+  id = request_id(request.req);
+  if (!answers.exists(id)) fail($sformatf("%s: no answer", name));
+  else if (answers[id].status != want)
+    fail($sformatf("%s: status %0d, expected %0d", name, answers[id].status, want));
+endtask
+
+// a PIN shares no walk whose checks differ from its own
+task automatic test_pin_apart();
+  ctx_t ctx;
+  ctx_t ade_ctx;
+  walk_req_t pin;
+  walk_req_t demand;
+  walk_req_t prefetch;
+  ctx = new_ctx(MODE_S1, 1, 0, 0);
+  map_page(ctx, 64'hd0 << 18, 0, 0, LEAF_RW & ~PTE_U);
+  map_page(ctx, 64'hd1 << 18, 0, 0, LEAF_RW & ~PTE_U);
+  latency_min = 20;
+  latency_max = 30;
+
+  // a privileged read of a supervisor page and an unprivileged PIN, in both orders
+  clear_counts();
+  demand = make_request(ctx, 64'hd0 << 18, 0, 0, 1);
+  pin = make_request(ctx, 64'hd0 << 18, 0, 0, 0, 0, 0, 1);
+  send(demand);
+  send(pin);
+  drain();
+  if (walk_starts != 2)
+    fail($sformatf("PIN behind a privileged read took %0d walks, expected 2", walk_starts));
+  expect_status("PIN behind a privileged read", pin, XS_FAULT);
+  expect_answer("privileged read before a PIN", demand, 0);
+  expect_pin_fill("PIN behind a privileged read", 1, 0, demand.replace);
+  check_fills();
+  clear_counts();
+  pin = make_request(ctx, 64'hd1 << 18, 0, 0, 0, 0, 0, 1);
+  demand = make_request(ctx, 64'hd1 << 18, 0, 0, 1);
+  send(pin);
+  send(demand);
+  drain();
+  if (walk_starts != 2)
+    fail($sformatf("privileged read behind a PIN took %0d walks, expected 2", walk_starts));
+  expect_status("PIN before a privileged read", pin, XS_FAULT);
+  expect_answer("privileged read behind a PIN", demand, 0);
+  expect_pin_fill("PIN before a privileged read", 1, 0, demand.replace);
+  check_fills();
+
+  // a prefetch sets no A bit, so a PIN and a demand read behind it walk on their own and set A
+  ade_ctx = new_ctx(MODE_S1, 1, 0, 1);
+  map_page(ade_ctx, 64'hd2 << 18, 0, 0, LEAF_RW & ~(PTE_A | PTE_D));
+  clear_counts();
+  prefetch = make_request(ade_ctx, 64'hd2 << 18, 0, 0, 0, 1);
+  pin = make_request(ade_ctx, 64'hd2 << 18, 0, 0, 0, 0, 0, 1);
+  demand = make_request(ade_ctx, 64'hd2 << 18, 0, 0, 0);
+  send(prefetch);
+  send(pin);
+  send(demand);
+  drain();
+  if (walk_starts != 2)
+    fail($sformatf("PIN and read behind a prefetch took %0d walks, expected 2", walk_starts));
+  if (atomics == 0) fail("PIN behind a prefetch set no A bit");
+  expect_answer("PIN behind a prefetch", pin, 0);
+  expect_answer("read behind a prefetch", demand, 0);
+  expect_pin_fill("PIN behind a prefetch", 1, 1, pin.replace);
+  check_fills();
+  latency_min = 2;
+  latency_max = 12;
+endtask
+
 task automatic run_tests();
   test_modes();
   $display("modes done at %0d", cycle);
@@ -1133,6 +1202,7 @@ task automatic run_tests();
   test_concurrent();
   test_merge();
   test_pin();
+  test_pin_apart();
   $display("concurrency and merging done at %0d", cycle);
   test_stale();
   $display("stale done at %0d", cycle);
