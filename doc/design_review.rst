@@ -585,9 +585,14 @@ covers it.
        unprivileged read, attaches to it. The PIN fails its own check and
        ends with FAULT, but the walk's fill is written pinned.
      - rule broken (pin count)
-     - The fill carries the pin only when the PIN's own checks pass on
-       the walk's result.
-     - ``ptw_unit``
+     - No fix. A request attaches only to a walk with its whole key,
+       which holds the privilege bit, SUM, the A/D update enable and the
+       prefetch flag, so the PIN starts a walk of its own, and every
+       request on a walk gets the walk's status. The specification now
+       lists the key.
+     - ``ptw_unit`` (a privileged read and a PIN of a U=0 page, a
+       prefetch and a PIN of a page with A clear), ``make formal``
+       ``ptw`` (``a_merge_key``, ``a_pin_fill_ok``)
    * - DR39
      - A write matches only a clean 1 GiB entry, and its walk now gives a
        2 MiB leaf after a table change. The fill cannot overwrite the

@@ -2744,8 +2744,10 @@ accept every order.
      - Removed when covered, like any other entry.
    * - Two walks to one page
      - A request attaches to an active walk only when kind, VMID, ASID,
-       4 KiB page and access type (read, write, instruction) are equal
-       and the walk's requests are not stale. Each attached request is
+       4 KiB page, access type (read, write, instruction), privilege,
+       SUM, the A/D update enable, the table formats and roots, and
+       demand or prefetch are equal, and the walk's requests are not
+       stale. Each attached request is
        checked for permission on its own. Otherwise a second walk
        starts, and both may fill. A walk holds at most four requests, so
        a fifth request with an equal key starts its own walk or waits in
