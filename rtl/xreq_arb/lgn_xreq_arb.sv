@@ -45,7 +45,7 @@ module lgn_xreq_arb
   logic     [   REQUESTER_W-1:0] grant_index;
   logic                          grant_valid;
   logic                          lock_valid;
-  logic     [   REQUESTER_W-1:0] lock_index;
+  logic     [NUM_REQUESTERS-1:0] lock_grant;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign port_valid[port] = ports[port].req_valid;
@@ -61,13 +61,9 @@ module lgn_xreq_arb
 
   assign requester_valid = {prq_valid && prq_credit, port_valid & has_credit};
 
-  // a refused grant is held on its requester so that the payload stays stable
-  always_comb begin
-    eligible = requester_valid;
-    if (lock_valid) begin
-      eligible &= NUM_REQUESTERS'(1) << lock_index;
-    end
-  end
+  // A refused grant is held on its requester so that the payload stays stable. The grant is kept
+  // one-hot, because a decode of its index lay on the path through the context stage.
+  assign eligible = lock_valid ? (requester_valid & lock_grant) : requester_valid;
 
   lgn_rr_arb #(
       .N(NUM_REQUESTERS)
@@ -92,9 +88,17 @@ module lgn_xreq_arb
     end else begin
       out_req      = '0;
       out_req.port = grant_index[PORT_W-1:0];
-      out_req.req  = port_req[grant_index[PORT_W-1:0]];
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (grant[port]) begin
+          out_req.req = out_req.req | port_req[port];
+        end
+      end
     end
   end
+
+  // the page-request requester is told by its grant bit, so the index's top bit is not read
+  logic unused_grant_index;
+  assign unused_grant_index = grant_index[REQUESTER_W-1];
 
   assign req_out.valid = grant_valid;
   assign req_out.data = out_req;
@@ -103,10 +107,10 @@ module lgn_xreq_arb
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       lock_valid <= 1'b0;
-      lock_index <= '0;
+      lock_grant <= '0;
     end else begin
       lock_valid <= grant_valid && !req_out.ready;
-      lock_index <= grant_index;
+      lock_grant <= grant;
     end
   end
 

@@ -10,7 +10,7 @@ bind lgn_xreq_arb lgn_xreq_arb_chk u_chk (
     .prq_credits  (prq_credits),
     .tlb_eligible (source_valid[SOURCE_TLB]),
     .lock_valid   (lock_valid),
-    .lock_index   (lock_index),
+    .lock_grant   (lock_grant),
     .out_valid    (req_out.valid),
     .out_ready    (req_out.ready),
     .out_req      (out_req),

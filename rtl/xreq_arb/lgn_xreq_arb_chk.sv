@@ -13,7 +13,7 @@ module lgn_xreq_arb_chk
     input xreq_t                                prq_data,
     input logic     [$clog2(PRQ_CREDITS+1)-1:0] prq_credits,
     input logic                                 lock_valid,
-    input logic     [  $clog2(NUM_PORTS+1)-1:0] lock_index,
+    input logic     [              NUM_PORTS:0] lock_grant,
     input logic                                 out_valid,
     input logic                                 out_ready,
     input xreq_t                                out_req,
@@ -86,7 +86,9 @@ module lgn_xreq_arb_chk
   else $error("more than one requester granted");
 
   a_lock_kept :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_valid |-> grant[lock_index])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lock_valid |-> $onehot(
+      lock_grant
+  ) && ((grant & lock_grant) != '0))
   else $error("a refused grant moved to another requester");
 
   // page-request credit
