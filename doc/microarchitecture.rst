@@ -65,7 +65,8 @@ Units
      - 16-entry fully associative cache, 18-entry miss buffer.
    * - ``lgn_main_tlb``
      - Selects the operation that enters the pipeline, looks up the
-       set-associative and superpage arrays, pins entries, filters hits
+       set-associative and superpage arrays, pins entries and PIN fills
+       and reports each PIN fill to the command queue, filters hits
        against an active invalidation and scans.
      - 8 SRAM macros of 256 x 128 bits, 16-entry superpage array, valid,
        pinned and tree-PLRU bits in flops, fill queue of eight.
@@ -488,7 +489,8 @@ push in the cycle of a pop at that level, which the common FIFO refuses
 while it is full. A dropped fill still sets its size's sticky bit.
 
 Predictor and sticky-bit updates go to the context cache on the update
-port (``pred_out``, type ``pred_update_t``), which has no ready signal.
+port (``pred_out``, type ``pred_update_t``, in ``lgn_main_tlb_update``),
+which has no ready signal.
 The port has two lanes, each with its own valid bit and context index,
 so a sticky update and a predictor update leave in the same cycle, for
 the same context index or for two different ones. ``pred_out.valid`` is
@@ -605,8 +607,8 @@ array, or when the lookup named another clean copy.
 
 Every fill with ``pin`` set that arrives at ``fill_in`` ends in exactly
 one report on ``pin_fill`` to the command queue, a one-cycle valid that
-the command queue always takes. The report is registered and leaves in
-the cycle after the end.
+the command queue always takes. The report is registered in
+``lgn_main_tlb_pin_report`` and leaves in the cycle after the end.
 
 .. list-table::
    :header-rows: 1
@@ -701,8 +703,8 @@ them. The D bit that the stage-1 leaf's update needs on its table page
 is set from these registers, so the page is translated again only when
 the table-page array translated it. A failed compare puts the slot back
 in a read state at the changed PTE. At the end of a walk
-the walker answers every attached request, each checked for permission
-on its own, queues the main-TLB fill and fills the walk cache. A walk
+the walker answers every attached request with the walk's status and
+fault, queues the main-TLB fill and fills the walk cache. A walk
 whose requests are stale fills nothing. The fill carries the replace
 hint of the request that started the walk, and its pin flag is set when
 a PIN is among the requests the walk answers, whether the PIN started
@@ -1021,14 +1023,15 @@ lookup that meets no other request at the arbiter:
      - Downstream ARVALID, the TBU's address register loaded straight
        from the router register past the empty issue stage.
 
-A second probe adds two cycles, for 9. An owner whose channel has an
-entry in the issue stage or a ready entry, or an address handshake, in
-the cycle of its answer holds AxREADY low and waits one or two cycles,
-or longer only while the address register is full. Four ports that miss in the same cycle add up to three
-cycles of arbitration to the last of them.
-The combination of both reaches 12 cycles, two over the target, and
-is measured by the latency test. Queued fills add nothing, because
-lookups and second probes take the SRAM first.
+A second probe adds two cycles, for 9. An owner that is free to issue
+but misses the address register in the cycle of its answer, behind an
+entry of the issue stage, a ready entry or an address handshake, waits
+one or two cycles while its channel holds AxREADY low, or longer only
+while the address register is full. Four ports that miss in the same
+cycle add up to three cycles of arbitration to the last of them. A
+second probe together with that arbitration reaches 12 cycles, two over
+the target, and is measured by the latency test. Queued fills add
+nothing, because lookups and second probes take the SRAM first.
 
 Throughput
 ~~~~~~~~~~
