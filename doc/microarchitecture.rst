@@ -683,7 +683,8 @@ Walker and walk cache
 
 The walker allocates one of eight walk slots for a request, or
 attaches the request to an active walk with the same kind, VMID, ASID,
-4 KiB page and access type whose requests are not stale. The access
+table formats and roots, 4 KiB page and access type whose requests are
+not stale. The access
 type includes the privilege bit, and the key also holds the context's
 SUM and A/D-update enable and the request's prefetch flag, so the
 walk's permission and A/D checks are those of every request on it. A
