@@ -274,7 +274,7 @@ covers it.
        the table's issue select off the handshake path. The
        specification states the 4 cycles and the condition for exactly
        1, and the known issues list the case.
-     - ``top_latency`` HitAfterTableChoice (exactly 4), AddedLatency
+     - ``top_latency`` HitAfterTableChoice (exactly 1 since DR31), AddedLatency
        (exactly 1)
    * - DR22
      - A main-TLB answer arrives in the cycle its channel chooses another

@@ -1466,8 +1466,8 @@ last R beat, its B response or the end of its local error response,
 so a transaction that waits in the table or in an issue stage already
 has its place when it is issued. A transaction that hits and can issue
 at once needs no miss-buffer entry. A port holds AWREADY and ARREADY low when it could not store one
-more transaction within these limits, and while quiesce is requested or
-granted (see `Power and Q-channel`_). A prefetch is sent only when a
+more transaction within these limits, and while a quiesce request
+drains or is granted (see `Power and Q-channel`_). A prefetch is sent only when a
 miss-buffer entry is free.
 
 Local error responses
@@ -1974,9 +1974,9 @@ completes first).
        invalidation is accepted only after the previous one has
        finished its scan.
    * - PIN
-     - The lookup has pinned its entry, the pinned fill of its walk has
-       been written, or the translation faulted, and
-       CQ_STATUS.PIN_STATUS has been written.
+     - The lookup has pinned its entry or met the limit, the fill of its
+       walk has been written (pinned or at the limit), or the translation
+       faulted, and CQ_STATUS.PIN_STATUS has been written.
    * - RESUME
      - The named port has taken the resume.
    * - PRGR
@@ -2003,7 +2003,7 @@ scan of an earlier invalidation cannot remove the entry after it has
 been pinned. A PIN whose lookup hits in the main TLB pins the entry it
 hit and completes. A PIN that misses goes to the walker like a demand
 miss, and may share a walk with demand requests of the same page and
-access type. When the PIN's own permission checks pass on the walk's
+walk key (see `Ordering and concurrency`_). When the PIN's own permission checks pass on the walk's
 result, the fill of that walk is written pinned, the pin limits are
 checked as it is written, and the PIN completes when the fill has been
 written. That fill is never dropped for a full fill queue, so no other
@@ -2518,7 +2518,8 @@ its handshake included, takes the epoch before the flip. In the cycle
 the marker arrives, every
 translation held by a transaction that is not yet bound is discarded,
 whether it came from the micro-TLB, the same-page filter or a response.
-Such a transaction is looked up again when it becomes eligible. The
+Such a transaction is looked up again when it reaches the head of its
+order. The
 epoch serves only the outstanding counts, so a held translation can
 never survive two SYNCs. Transactions waiting behind a stalled fault are
 not bound and do not hold up step 4 of a SYNC.
@@ -2536,8 +2537,7 @@ the command queue, the fault queue, the page-request unit and the
 memory interface. A unit's
 enable is on in a cycle when the unit is busy, when a request, response
 or marker arrives at it, or when either was true in one of the
-PWR_CTRL.IDLE_HYST cycles before. With IDLE_HYST = 0 the enable is on
-only in active cycles. Because an arriving valid turns the enable on in
+PWR_CTRL.IDLE_HYST cycles before. Because an arriving valid turns the enable on in
 its own cycle, no latency in this document contains a wake-up cycle.
 Every enable is on in every cycle of reset, including the last one, in
 which ``rst_ni`` is already high, so every unit takes the edge that ends
@@ -2747,8 +2747,7 @@ accept every order.
        4 KiB page, access type (read, write, instruction), privilege,
        SUM, the A/D update enable, the table formats and roots, and
        demand or prefetch are equal, and the walk's requests are not
-       stale. Each attached request is
-       checked for permission on its own. Otherwise a second walk
+       stale. Every request on a walk gets the walk's outcome. Otherwise a second walk
        starts, and both may fill. A walk holds at most four requests, so
        a fifth request with an equal key starts its own walk or waits in
        the walker queue.
@@ -2767,7 +2766,9 @@ accept every order.
    * - PIN and a fill of the same set
      - The PIN's fill is written pinned, so a fill of the same set in a
        later cycle takes another way. A PIN that hits pins the way it
-       hit in its lookup cycle.
+       hit in its lookup cycle, unless a forced fill of that cycle may
+       take the way. The PIN then walks, which shows as walker reads, and
+       its fill is pinned.
    * - PIN and a demand walk of the same page
      - A PIN may attach to a demand walk, and a demand request to the
        PIN's walk. Either way the walk answers every request on it, and
