@@ -338,15 +338,11 @@ module lgn_cmdq
     end
   end
 
-  // The response is taken from the head in every idle cycle and read only behind prgr_valid_q,
-  // so that the head's decode, which prgr_start needs, stays off the register's select. An early
-  // PRGR is offered only while a sync waits, never in an idle cycle.
+  // The response is loaded in every cycle and read only behind prgr_valid_q, so that neither the
+  // head's decode nor the look-ahead's match reaches the register's enable. An early PRGR is
+  // offered only while a sync waits, never in an idle cycle.
   always_ff @(posedge clk_i) begin
-    if (exec_q == X_IDLE) begin
-      prgr_q <= cmd_prgr(head_cmd.dw0);
-    end else if (prgr_ahead_take) begin
-      prgr_q <= prgr_ahead;
-    end
+    prgr_q <= (exec_q == X_IDLE) ? cmd_prgr(head_cmd.dw0) : prgr_ahead;
   end
 
   assign prgr_out.valid = prgr_valid_q;
