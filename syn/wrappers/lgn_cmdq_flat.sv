@@ -14,6 +14,8 @@ module lgn_cmdq_flat
     output marker_t                marker_out_data,
     input  logic                   pin_rsp_in_valid,
     input  pin_rsp_t               pin_rsp_in_data,
+    input  logic                   pin_fill_in_valid,
+    input  pin_fill_t              pin_fill_in_data,
            lgn_prgr_if.cmdq        prgr_out,
            lgn_sync_status_if.cmdq sync,
     input  logic                   hold_i,
@@ -26,6 +28,7 @@ module lgn_cmdq_flat
   lgn_stream_if #(.T(cmd_op_t)) op_out ();
   lgn_stream_if #(.T(marker_t)) marker_out ();
   lgn_flow_if #(.T(pin_rsp_t)) pin_rsp_in ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill_in ();
 
   assign op_out_valid = op_out.valid;
   assign op_out.ready = op_out_ready;
@@ -35,6 +38,8 @@ module lgn_cmdq_flat
   assign marker_out_data = marker_out.data;
   assign pin_rsp_in.valid = pin_rsp_in_valid;
   assign pin_rsp_in.data = pin_rsp_in_data;
+  assign pin_fill_in.valid = pin_fill_in_valid;
+  assign pin_fill_in.data = pin_fill_in_data;
 
   lgn_cmdq u_unit (
       .clk_i       (clk_i),
@@ -45,6 +50,7 @@ module lgn_cmdq_flat
       .op_out      (op_out),
       .marker_out  (marker_out),
       .pin_rsp_in  (pin_rsp_in),
+      .pin_fill_in (pin_fill_in),
       .prgr_out    (prgr_out),
       .sync        (sync),
       .hold_i      (hold_i),

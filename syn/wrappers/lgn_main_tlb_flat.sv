@@ -18,6 +18,8 @@ module lgn_main_tlb_flat
     output walk_req_t             walk_out_data,
     input  logic                  fill_in_valid,
     input  tlb_fill_t             fill_in_data,
+    output logic                  pin_fill_valid,
+    output pin_fill_t             pin_fill_data,
     output logic                  credit_out_valid,
     output credit_t               credit_out_data,
     output logic                  pred_out_valid,
@@ -33,6 +35,7 @@ module lgn_main_tlb_flat
   lgn_stream_if #(.T(crsp_t)) rsp_out ();
   lgn_flow_if #(.T(walk_req_t)) walk_out ();
   lgn_flow_if #(.T(tlb_fill_t)) fill_in ();
+  lgn_flow_if #(.T(pin_fill_t)) pin_fill ();
   lgn_flow_if #(.T(credit_t)) credit_out ();
   lgn_flow_if #(.T(pred_update_t)) pred_out ();
   lgn_flow_if #(.T(inval_t)) inval_out ();
@@ -47,6 +50,8 @@ module lgn_main_tlb_flat
   assign walk_out_data = walk_out.data;
   assign fill_in.valid = fill_in_valid;
   assign fill_in.data = fill_in_data;
+  assign pin_fill_valid = pin_fill.valid;
+  assign pin_fill_data = pin_fill.data;
   assign credit_out_valid = credit_out.valid;
   assign credit_out_data = credit_out.data;
   assign pred_out_valid = pred_out.valid;
@@ -65,6 +70,7 @@ module lgn_main_tlb_flat
       .rsp_out   (rsp_out),
       .walk_out  (walk_out),
       .fill_in   (fill_in),
+      .pin_fill  (pin_fill),
       .credit_out(credit_out),
       .pred_out  (pred_out),
       .inval_out (inval_out),
