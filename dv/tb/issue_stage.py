@@ -72,6 +72,9 @@ class AddressDriver:
     def ready_low(self, cycle):
         return self.ready.get(cycle) == 0
 
+    def offered(self, cycle):
+        return cycle in self.presented
+
 
 class WriteData:
     """One W beat per accepted AW, in AW order."""
@@ -172,6 +175,9 @@ class StagedIssueTest(TopTest):
 
     def ready_low(self, port, channel, cycle):
         return self.drivers[(port, channel)].ready_low(cycle)
+
+    def offered(self, port, channel, cycle):
+        return self.drivers[(port, channel)].offered(cycle)
 
 
 def latency(transaction):

@@ -198,6 +198,141 @@ class AnswerInHandshakeCycle(IssueRulesTest):
         self.check_table_entries(MEASURED, "ar", transactions, "answer in a handshake cycle")
 
 
+CHOICE_STREAM = 8
+
+
+class ChoiceArrangement:
+    def __init__(self, miss, answered, head_latency, choice, alone):
+        self.miss = miss
+        self.answered = answered
+        self.head_latency = head_latency
+        self.choice = choice
+        self.alone = alone
+        self.offset = choice - (alone - 1)
+        self.schedule = [(0, miss, 1), (2, hot(0, 0x10), 1), (self.offset, answered, 2)]
+
+
+@pyuvm.test()
+class AnswerAfterChoiceThenHits(IssueRulesTest):
+    """A main-TLB answer that arrives in the cycle its channel chooses another entry, with read hits after it.
+
+    Port 3 runs the parts alone. A read miss with a same-ID hit two cycles behind it gives the cycle in which
+    the hit is chosen from the table, two cycles before it is presented downstream, and the main-TLB hit of
+    another ID gives its own figure, its answer arriving in the cycle before it is presented. On port 0 the
+    main-TLB hit's handshake is placed that figure before the choice, so its answer arrives in the choice
+    cycle. A first run on port 0 without the stream must show the miss with its latency from port 3 and the
+    chosen hit presented two cycles after the choice cycle, so the choice falls where the calibration put it.
+    A second run on fresh pages repeats the calibration and the schedule, and checks the same figures, the
+    same handshake cycles and no other handshake up to the choice cycle, so the inputs up to that cycle
+    match the first run. Its hits of other IDs are presented in every cycle from the one after the choice,
+    and the test fails if any of these conditions is not met.
+    """
+
+    async def body(self):
+        await self.prepare()
+        setup = await self.arrange()
+        head, staged, answered = await self.placed(setup, [], "run without hits")
+        print(
+            f"latency: main-TLB hit answered in the cycle of a table choice {latency(answered)} cycles, "
+            f"{setup.alone} alone, handshake in cycle {setup.offset}, choice in cycle {setup.choice}"
+        )
+        self.check(
+            valid(staged) - head.cycle == setup.choice + 2,
+            f"run without hits: same-ID hit presented in cycle {valid(staged) - head.cycle}, "
+            f"so it was not chosen in cycle {setup.choice}",
+        )
+        self.check(
+            latency(answered) <= setup.alone + ANSWER_IN_HANDSHAKE_EXTRA,
+            f"run without hits: answer took {latency(answered)} cycles, {setup.alone} alone",
+        )
+
+        first = setup
+        setup = await self.arrange()
+        self.check(
+            (setup.head_latency, setup.choice, setup.alone) == (first.head_latency, first.choice, first.alone),
+            f"arrangement: the calibration on fresh pages gave miss {setup.head_latency}, choice {setup.choice} and "
+            f"answer {setup.alone}, against {first.head_latency}, {first.choice} and {first.alone}",
+        )
+        stream = [(setup.choice + 1 + index, hot(index + 1, 0x100 + 0x40 * index), 3 + index) for index in range(CHOICE_STREAM)]
+        head, staged, answered, hits, transactions = await self.placed(setup, stream, "run with hits")
+        start = head.cycle
+        arrival = start + setup.choice
+        print(
+            f"latency: main-TLB hit answered in the cycle of a table choice, hits after it: {latency(answered)} cycles, "
+            f"{setup.alone} alone (limit {MAIN_TLB_LIMIT}), hits {[latency(hit) for hit in hits]}, "
+            f"handshakes {[hit.cycle - start for hit in hits]}, answer presented in cycle {valid(answered) - start}"
+        )
+
+        self.check(self.offered(MEASURED, "ar", arrival + 1), f"arrangement: no hit presented in cycle {setup.choice + 1}")
+        last = max(hit.cycle for hit in hits)
+        gaps = [cycle - start for cycle in range(arrival + 1, last + 1) if not self.offered(MEASURED, "ar", cycle)]
+        self.check(not gaps, f"arrangement: no hit presented in cycles {gaps}")
+        early = [hit.cycle - start for hit in hits if hit.cycle <= arrival]
+        self.check(not early, f"arrangement: hits with handshakes in cycles {early}, up to the choice cycle")
+        self.check(
+            latency(answered) > setup.alone,
+            f"arrangement: the answer took {latency(answered)} cycles, as alone, so it took the register in its arrival "
+            "cycle and the rule of a held answer was not reached",
+        )
+
+        # held answer
+        self.check(
+            latency(answered) <= min(setup.alone + ANSWER_IN_HANDSHAKE_EXTRA, MAIN_TLB_LIMIT),
+            f"answer in the choice cycle took {latency(answered)} cycles, {setup.alone} alone, limit {MAIN_TLB_LIMIT}",
+        )
+        high = [cycle - start for cycle in range(arrival + 1, valid(answered)) if not self.ready_low(MEASURED, "ar", cycle)]
+        self.check(
+            not high,
+            f"ARREADY high in cycles {high}, between the answer's arrival in cycle {setup.choice} and its register "
+            f"in cycle {valid(answered) - 1 - start}",
+        )
+        self.check(
+            valid(staged) - start == setup.choice + 2,
+            f"same-ID hit chosen in cycle {setup.choice} presented in cycle {valid(staged) - start}, "
+            f"so it did not take the register in the cycle after its choice",
+        )
+
+        # hits and order
+        slow = [(hit.cycle - start, latency(hit)) for hit in hits if latency(hit) != MICRO_TLB_LIMIT]
+        self.check(not slow, f"hits free to issue did not take 1 cycle (handshake, latency): {slow}")
+        by_id = {}
+        for transaction in transactions:
+            by_id.setdefault(transaction.axi_id, []).append(transaction)
+        for axi_id, reads in by_id.items():
+            self.check_order(reads, f"reads of ID {axi_id}")
+        self.check(valid(staged) > valid(head), "same-ID read passed the miss ahead of it")
+        stalls = self.check_table_entries(MEASURED, "ar", transactions, "answer in a choice cycle, hits after it")
+        print(f"latency: ARREADY low in cycles {[cycle - start for cycle in stalls]}")
+
+    async def arrange(self):
+        miss, answered = self.fresh_page(), self.fresh_page()
+        head, staged = await self.run(SECOND, "ar", [(0, miss, 1), (2, hot(0, 0x10), 1)])
+        (alone,) = await self.run(SECOND, "ar", [(0, answered, 2)])
+        setup = ChoiceArrangement(miss, answered, latency(head), valid(staged) - 2 - head.cycle, latency(alone))
+        if setup.offset <= 0 or setup.offset == 2:
+            raise AssertionError(f"no free handshake cycle puts the answer into cycle {setup.choice} (needs {setup.offset})")
+        return setup
+
+    async def placed(self, setup, stream, label):
+        transactions = await self.run(MEASURED, "ar", setup.schedule + stream)
+        by_address = {transaction.address: transaction for transaction in transactions}
+        head, staged, answered = (by_address[address] for _, address, _ in setup.schedule)
+        start = head.cycle
+        self.check(
+            (staged.cycle - start, answered.cycle - start) == (2, setup.offset),
+            f"arrangement, {label}: handshakes in cycles {staged.cycle - start} and {answered.cycle - start}, "
+            f"planned 2 and {setup.offset}",
+        )
+        self.check(
+            latency(head) == setup.head_latency,
+            f"arrangement, {label}: the miss took {latency(head)} cycles, {setup.head_latency} on port {SECOND}",
+        )
+        if not stream:
+            return head, staged, answered
+        hits = [by_address[address] for _, address, _ in stream]
+        return head, staged, answered, hits, transactions
+
+
 COLD = 0x10_0000_0000
 CHAIN_LENGTHS = (3, 6, 10)
 SWEEP = range(-2, 40)
