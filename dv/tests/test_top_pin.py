@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles
 from env import TopTest
 from images import GIB1, KIB4, MIB2, READ_WRITE
 
-from lgn_model.formats import PTE_U, Command, Opcode, PinStatus, Reg
+from lgn_model.formats import PTE_U, Access, Command, Opcode, PinStatus, Reg
 from scoreboard import WALK_IDS
 
 DID = 0x0081
@@ -13,6 +13,10 @@ SMALL = 0x0040_0000
 LARGE = 0x01_0060_0000
 HUGE = 0x10_0000_0000
 USER = READ_WRITE | PTE_U
+SCAN_REGION = 0x2000_0000
+SCAN_SETS = tuple(0x01F + 0x40 * index for index in range(8))
+SET_FILLERS = 8
+FILL_ROUNDS = 3
 
 
 class PinTest(TopTest):
@@ -191,3 +195,89 @@ class InvalidationRemovesPin(PinTest):
         await self.invalidate_and_sync(Command(Opcode.INVAL_ALL))
         count = await self.reads_for(HUGE, 3, 0x40)
         self.check(count > 0, "access after INVAL_ALL of a pinned 1 GiB page made no table read")
+
+
+@pyuvm.test()
+class PinBehindActiveScan(PinTest):
+    """A PIN right behind an INVAL_VMID of its VMID in the ring keeps its pin through refills of its set.
+
+    The INVAL_VMID scans the main TLB, and the PIN's page is mapped and not in any TLB, so the PIN walks and
+    its fill is written at the end of the walk. A PIN sent while the scan runs would have that fill cleared
+    when the scan reaches its set later. Eight pages in sets spread over the index range are pinned in turn,
+    each behind its own INVAL_VMID and followed by a SYNC. The page's set is then refilled by three rounds of
+    reads of eight other pages of the set, on a new port each round, the micro-TLBs are cleared by INVAL_CTX,
+    and the page is read. Its leaf must not be read on the walker port after the PIN has retired.
+    """
+
+    memory_latency = 8
+
+    async def body(self):
+        await self.prepare()
+        self.leaf_log = []
+        self.env.walker.read_listeners.append(self.note_leaf)
+        pages = [SCAN_REGION + set_index * KIB4 for set_index in SCAN_SETS]
+        self.leaves = {}
+        fillers = {}
+        for va in pages:
+            fillers[va] = [va + number * MIB2 for number in range(1, SET_FILLERS + 1)]
+            for page in [va] + fillers[va]:
+                self.leaves[self.table.map(page, self.image.data_page(KIB4), KIB4, USER)] = page
+
+        start = self.cycle
+        await self.invalidate_and_sync(Command(Opcode.INVAL_VMID, vmid=VMID))
+        print(f"pin: INVAL_VMID and SYNC alone took {self.cycle - start} cycles")
+
+        for number, va in enumerate(pages):
+            label = f"set {va >> 12 & 0x1FF:#05x}"
+            access = Access(va + 0x10, did=DID, port=number % 4)
+            (low, _), _ = self.model.expected_reads(access)
+            self.check(low > 0, f"arrangement: the model holds {va:#x} before its PIN, so the PIN would not walk")
+
+            # invalidation, PIN and SYNC in one tail write
+            self.ring.push(Command(Opcode.INVAL_VMID, vmid=VMID))
+            self.ring.push(Command(Opcode.PIN, did=DID, address=va))
+            start = self.env.walker.cycle
+            await self.sync()
+            retired = self.env.walker.cycle
+            predicted = self.model.pin_status
+            self.check(predicted == PinStatus.OK, f"model gives PIN_STATUS {predicted} for {va:#x}, test expects OK")
+            status = await self.read_reg(Reg.CQ_STATUS)
+            self.check(status & 0x2 == 0, f"CQ_STATUS {status:#x} after PIN of {va:#x} has ERR set")
+            self.check(
+                status >> 8 & 0x3 == predicted,
+                f"PIN of {va:#x} behind INVAL_VMID: PIN_STATUS {status >> 8 & 3}, model gives {predicted}",
+            )
+            walk = [cycle - start for cycle in self.leaf_cycles({va}, start)]
+            self.check(walk, f"arrangement: the PIN of {va:#x} read no leaf, so it did not walk")
+            print(f"pin: {label}, leaf read by the PIN {walk} cycles after CQ_TAIL, SYNC done at {retired - start}")
+
+            since = self.env.walker.cycle
+            for round_number in range(FILL_ROUNDS):
+                pending = [
+                    self.start_read(page + 0x20, DID, port=(index + round_number + number) % 4, axi_id=index % 4, prot=0)
+                    for index, page in enumerate(fillers[va])
+                ]
+                for operation in pending:
+                    await operation.wait()
+                    self.check(operation.data.resp == 0, f"{label}: filler read answered {operation.data.resp}")
+            refills = len(self.leaf_cycles(set(fillers[va]), since))
+            self.check(
+                refills > SET_FILLERS,
+                f"{label}: {refills} leaf reads of {SET_FILLERS} fillers over {FILL_ROUNDS} rounds, so the set was never refilled",
+            )
+
+            await self.invalidate_and_sync(Command(Opcode.INVAL_CTX, did=DID))
+            (low, high), _ = self.model.expected_reads(access)
+            self.check((low, high) == (0, 0), f"model gives {low} to {high} table reads of pinned {va:#x}, test expects none")
+            count = await self.reads_for(va, access.port)
+            self.check(low <= count <= high, f"read of pinned {va:#x} made {count} table reads, model allows {low} to {high}")
+            again = [cycle - retired for cycle in self.leaf_cycles({va}, retired)]
+            self.check(not again, f"pinned {va:#x} had its leaf read {again} cycles after its PIN retired")
+            print(f"pin: {label}, {refills} leaf reads of fillers, {count} table reads of the pinned page")
+
+    def note_leaf(self, read):
+        if read.axi_id in WALK_IDS and read.address in self.leaves:
+            self.leaf_log.append((read.cycle, read.address))
+
+    def leaf_cycles(self, pages, since):
+        return [cycle for cycle, address in self.leaf_log if cycle >= since and self.leaves[address] in pages]
