@@ -83,7 +83,8 @@ module lgn_cmdq_fetch
   logic [CMDQ_SLOT_W-1:0] found_head_q;
   logic [CMDQ_SLOT_W-1:0] found_slot;
   logic offer_q;
-  logic [CMDQ_SLOT_W-1:0] offer_offset_q;
+  logic [CMDQ_SLOTS-1:0] found_between;
+  logic [CMDQ_SLOTS-1:0] offer_between_q;
   logic [CMDQ_SLOT_W-1:0] offer_head_q;
   logic [CMDQ_SLOT_W-1:0] offer_slot_q;
   prgr_t offer_prgr_q;
@@ -341,17 +342,31 @@ module lgn_cmdq_fetch
 
   assign found_slot = found_head_q + found_offset_q;
 
-  always_ff @(posedge clk_i) begin
-    found_offset_q <= prgr_offset;
-    found_head_q   <= head_slot;
-    offer_offset_q <= found_offset_q;
-    offer_head_q   <= found_head_q;
-    offer_slot_q   <= found_slot;
-    offer_prgr_q   <= cmd_prgr(dw0_q[found_slot]);
+  // the slots between the head and the found PRGR, which must still hold no PRGR and no barrier
+  always_comb begin
+    found_between = '0;
+    for (int k = 1; k < RESUME_WINDOW; k++) begin
+      if (CMDQ_SLOT_W'(k) < found_offset_q) begin
+        found_between[found_head_q+CMDQ_SLOT_W'(k)] = 1'b1;
+      end
+    end
   end
 
-  assign prgr_valid_o = prgr_en_i && prgr_found && offer_q && (prgr_offset == offer_offset_q) &&
-      (head_slot == offer_head_q);
+  always_ff @(posedge clk_i) begin
+    found_offset_q  <= prgr_offset;
+    found_head_q    <= head_slot;
+    offer_head_q    <= found_head_q;
+    offer_slot_q    <= found_slot;
+    offer_between_q <= found_between;
+    offer_prgr_q    <= cmd_prgr(dw0_q[found_slot]);
+  end
+
+  // The offer stands while this cycle's search would still find its slot first. That is checked
+  // on the registered slot and the slots before it, so that the rotation by the head and the
+  // search chain stay off the offer's valid and the mark it sets.
+  assign prgr_valid_o = prgr_en_i && offer_q && (head_slot == offer_head_q) &&
+      prgr_candidate[offer_slot_q] &&
+      (((prgr_candidate | (valid_q & barrier_q)) & offer_between_q) == '0);
   assign prgr_o = offer_prgr_q;
 
   assign count_o = count_q;
