@@ -112,9 +112,9 @@ limits of the customer's requirements.
 | Figure | Measured | Limit | Make target (suite) |
 | --- | --- | --- | --- |
 | Added latency of a micro-TLB hit on AR and AW, channel idle | 1 cycle | 1 cycle | `make test` (`top_latency` AddedLatency) |
-| Added latency of a micro-TLB hit on AR in the cycle after its channel chose a table entry | 4 cycles | 1 cycle | `make test` (`top_latency` HitAfterTableChoice) |
+| Added latency of a micro-TLB hit that is free to issue, on AR in the cycle after its channel chose a table entry, and in every cycle of a stream of read hits past a staged read | 1 cycle | 1 cycle | `make test` (`top_latency` HitAfterTableChoice, `top_issue_stage` ReadHitsPastStagedRead) |
 | Added latency of a main-TLB hit, no other traffic | 6 cycles | 10 cycles | `make test` (`top_latency`) |
-| Added latency of a main-TLB hit whose answer meets a table choice of its channel, or whose request meets a queued prefetch | 8 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, MissAfterPrefetch) |
+| Added latency of a main-TLB hit whose answer meets a table choice of its channel or an address handshake on it, or whose request meets a queued prefetch | 8, 7 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, `top_issue_stage` AnswerInHandshakeCycle, `top_latency` MissAfterPrefetch) |
 | Added latency of a main-TLB hit, four ports missing together | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
@@ -136,24 +136,10 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each. Three tests fail and
-are marked as known issues (below), and no data corruption or hang is
-known. The hang of a PRGR written too far behind its SYNC is a rule for
-software that the specification states.
-
-Missed target
-
-| Item | Reason |
-| --- | --- |
-| A micro-TLB hit on AR whose handshake falls in the cycle after its channel chose an entry from its transaction table adds 4 cycles, against the requirement's 1 (`make test`, `top_latency` HitAfterTableChoice). With an idle channel it adds 1 | to meet 2.6 ns each channel now registers its issue choice and loads the address register from it a cycle later, so that register is taken in the cycle of the hit, which then joins the table and issues through the stage. The specification states the case. A hit of another ID taking the register ahead of the staged entry, which would give 1 or 2 cycles, is not built |
-
-Failing test, known weakness against the specification
-
-| Item | Reason |
-| --- | --- |
-| `top_pin_fill_race` PinRacesFillsFastMemory fails at seed 1 and passes at seeds 2 and 3 (`top_pin_fill_race_seed2`, `top_pin_fill_race_seed3`). A PIN whose page is evicted from its set before each of the command queue's four retries finds it completes with PIN_STATUS FAULT (2) where the model gives OK, and the page is not pinned. The three suites are marked as known issues, so they do not fail `make test` | the test (a PIN posted while sixteen reads keep a 4-cycle memory filling its set) reached this on release 1.0's RTL and on the main TLB's victim stage alone, passed on the timing rework's final RTL, whose TBU sent its requests at other cycles, and fails again on the RTL with the page-request interface, whose central path takes the requests at other cycles. The main TLB's fill and PIN logic did not change. The specification gives FAULT only for a translation that faults, and a fix would pin the entry as its fill is written, which needs its own review |
-| `top_dirty_fill` ReadPinThenWrites fails. After a PIN with WRITE=0 of a page whose leaf lacks D, the first write walks once as it must, but a write after eight other pages of the set were read walks again, so the dirty entry was not the pinned one. The suite is marked as a known issue | the specification now has a write's fill overwrite the clean entry that its lookup matched, keeping its pin. The pinned entry stays clean, so the write's fill went to another way. The overwrite is not built yet |
-| `top_dirty_fill` WritePinOfCleanPin fails. A PIN with WRITE=1 of a page pinned clean, in a set that already holds two pinned ways, completes with PIN_STATUS LIMIT (1) where the specification gives OK, because the entry was already pinned, and a write after a refill of the set walks again | the same missing overwrite, so the PIN's fill is taken as a third pinned way of the set |
+and feature not yet built, a line and a reason each. No test fails or is
+marked as a known issue, no target of the requirements is missed, and no
+data corruption or hang is known. The hang of a PRGR written too far behind
+its SYNC is a rule for software that the specification states.
 
 Limits by design, stated by the specification or the microarchitecture
 
@@ -166,8 +152,15 @@ Limits by design, stated by the specification or the microarchitecture
 | Directory walks run one at a time | a burst of context misses for many devices waits about three memory reads per device; requests that hit are not blocked |
 | Context errors are not cached | every new request to a device whose context is faulty walks the directory again |
 | At most four requests share one walk | a fifth request with the same key starts its own walk or waits in the walker queue |
-| A main-TLB fill that finds the fill queue full is dropped | it costs only a later walk; the first fill that serves a waiting PIN is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
-| A main-TLB answer that arrives in the cycle its channel chooses another ready entry waits 2 cycles more than alone, and a demand miss in the cycle a queued prefetch is sent reaches the arbiter one cycle later | the TBU's registered issue choice and its queued lookup-port requests, which the clock needs. The specification states both, and the hit stays within 10 cycles (`make test`, `top_latency` AnswerAfterTableChoice 8, MissAfterPrefetch 7) |
+| A main-TLB fill that finds the fill queue full is dropped | it costs only a later walk; the fill of a walk that a PIN waits on is kept, which the directed test reaches in each of its eight rounds (`cp_pin_fill_full`) |
+| A main-TLB answer that arrives in the cycle its channel chooses another ready entry, or in a cycle with an address handshake on its channel, takes up to 2 cycles more than alone, and a demand miss in the cycle a queued prefetch is sent reaches the arbiter one cycle later | the TBU's registered issue choice and its queued lookup-port requests, which the clock needs. The specification states both, and the hit stays within 10 cycles (`make test`, `top_latency` AnswerAfterTableChoice 8, MissAfterPrefetch 7, `top_issue_stage` AnswerInHandshakeCycle 7) |
+| An entry in the AR issue stage waits for one address handshake on its channel, a miss included, and while table entries are ready a stream of hits is taken in every second cycle | the stage yields to the handshake, not to the hit, so that the micro-TLB compare stays off the table state and the issue choice. The specification states the rule and its bound |
+| On AW a hit in the cycle after a table choice still issues behind the staged write, 4 cycles after its handshake | every write in the AW issue stage is earlier in AW order, which W data follows; the requirement's one cycle holds on AW for a hit that is free to issue |
+| A write in the AW issue stage also waits for one handshake on AW, although a write hit can never pass it | the stage follows one rule on both channels; the wait is one cycle per staged write, because AWREADY is then low until the write has issued |
+| A main-TLB answer that arrives while the downstream address register is full, and a transaction that uses the answer of another transaction's miss, are not held and wait as table entries | only an answer that meets a free register is held with AxREADY low; the specification states it |
+| A PIN is sent again, without bound, after a stale walk answer or a dropped fill | neither can occur while the PIN executes, because commands run one at a time, a quiesce waits for the command in execution and a PIN waits for an active scan; a bound would end a PIN on a mapped page with FAULT. A main-TLB fault that reported a dropped fill for ever would stop the command queue, and nothing watches for it |
+| A PIN fill of a page that is already pinned in another way of its set becomes a second pinned copy within the limit, or ends with LIMIT | the fill does not compare tags with its set. It needs a PIN lookup that skipped a page size just after the array's first pin, or a write that named another clean copy |
+| The answer of a PIN that carries its walk's fill leaves the walker one cycle later | it is held for a cycle so that an invalidation in that cycle drops the answer's freshness and the fill together |
 | A parked context request replays one cycle later after its directory walk ends, and a previous epoch reads empty in the second cycle after its last response | the context cache's replay grant and the TBU's per-epoch completions are registered for the clock; each costs one cycle of a context miss or of a SYNC's step 4 |
 | A PRGR that a device needs before a waiting SYNC can complete hangs that SYNC when it is more than eight commands behind it or behind a second SYNC | a page response has no register path like RESUME's, so only the look-ahead of eight commands runs it early. The specification states the rule for software. `top_prq_races` shows that such a PRGR is not run early, and a copy of the sync-protocol model with a second SYNC deadlocks |
 | A command of the look-ahead window that could not be read stops the search for early PRGRs behind it, and in a ring of fewer than 16 entries the window of RESUME and PRGR does not reach past the ring's end | the unread command may be a SYNC, and the command buffer takes its 16 slots in ring order. The specification states both |
@@ -181,7 +174,9 @@ Checks that the release runs outside CI
 | --- | --- |
 | `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For the page-request interface `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, both on the final RTL. `make pnr` ran for the page-request unit and every unit whose sources changed (results above and in `syn/README.rst`), and `make model` and the sync-protocol model's page-request variants ran (`doc/protocol_model.rst`) |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
-| The pipeline model's two alternatives of `make model-variants` exceed five minutes since the model gained the victim stage. `CLEAR_BEATS_FILL` ran clean in 563 s, and `FORCE_ONLY_WHEN_FULL` was stopped unfinished after about nine minutes and 7.6 million states. The pipeline model itself took 394 s in the run of `make model` for the page-request interface, on a machine loaded by other runs, against 264 s before | the victim stage doubled the model, whose own run was cut by limiting PINs and invalidate-all in each run, and the alternatives need the same cut. The sync-protocol model with page requests ran in 139 s (3,232,977 states) in `make model`, and its four new variants ran to their results |
+| The pipeline model's alternatives run cut down, with one address invalidation and no PIN, and `FORCE_ONLY_WHEN_FULL` also without lookups of the second page. `CLEAR_BEATS_FILL` ran clean in 1,356,586 states (267 s under heavy load) and `FORCE_ONLY_WHEN_FULL` in 765,657 states (225 s), each reaching the model's four cover points (`make model-variants`) | without PINs the fill hold and the PIN clash of the alternatives are checked only at the design's forced level. A copy of `FORCE_ONLY_WHEN_FULL` that kept the PINs ran clean but took 917 s of CPU |
+| The pipeline model itself took 474 s in `make model` at a load of 7 to 13, past five minutes, and its variants `HOLD_READ_DATA` and `NO_PIN_ENTRY` took 472 and 302 s | it took 264 s on an idle machine before the page-request interface; its state count (4,594,631) did not change, and it was not cut further |
+| The pipeline model keeps the PIN of release 1.0, which pins at its lookup | the PIN that is pinned as its fill is written, and its report to the command queue, are shown by the main-TLB proofs (`pin`, `pin_count`) and the unit and top-level tests, not by the model |
 | Connections between units are timed by `make synth` of the whole design, and not after layout | every unit is laid out apart against the port delays of the constraints, and hold between units is never timed, because synthesis does not time hold |
 
 Limits of the proofs, the reference model and the tests
@@ -203,10 +198,9 @@ Limits of the proofs, the reference model and the tests
 | The reference model slows down as table edits accumulate | its search for legal answers loops over pairs of table epochs; `top_cmd_storm` writes its ring as plain memory to avoid it |
 | The Spike cross-check covers stage-1 walks only | hardware A/D updating is not enabled on the hart, and its 56-bit physical addresses and memory map leave out PPN bits 53:46 and aligned 512 GiB leaves; the model's own tests cover these |
 | The cover point of an invalidate-mode quiesce clearing a pinned entry cannot tell the quiesce flush from an INVAL_ALL | both reach the main TLB in the same form; the directed quiesce test is what produces it |
-| The TBU unit testbench no longer checks the exact cycle in which a held translation is bound: it accepts an old translation presented one cycle later than a transaction that bypasses the issue stage may use it, and any presented after a stall that began by the flip | an entry issued through the stage is bound two cycles before its address appears and one that bypasses it one cycle before, and a chosen entry can wait in the stage while the port stalls, which the ports do not show; the proof's `a_bind_fresh`, also asserted in every simulation of the TBU, checks the binding exactly |
+| The TBU unit testbench no longer checks the exact cycle in which a held translation is bound: it accepts an old translation presented one cycle later than a transaction that bypasses the issue stage may use it, one presented two cycles after a handshake on its channel that is bound one cycle earlier, and any presented after a stall that began by the flip | an entry issued through the stage is bound two cycles before its address appears and one that bypasses it one cycle before, and a chosen entry can wait in the stage while the port stalls, which the ports do not show; the proof's `a_bind_fresh`, also asserted in every simulation of the TBU, checks the binding exactly |
 | The independent main-TLB testbench cannot tell from the ports whether a scan clear landed in a fill's victim cycle, nor which of an address invalidation's two probes ran first | races of a lost scan clear show only when an entry comes back, disappears or changes the pin count; an aliasing two-probe race closes the second gap, and the proof's `a_victim_state` covers the first |
 | The top-level fill-set tests reach the victim and write stages' races by random timing and do not count them, and do not check which way a fill takes | the top level cannot see fills; the unit and independent main-TLB testbenches check every victim exactly and count each race |
-| The latency tests of a busy issue stage run on AR only | the arrangements place handshakes by hand on one channel; AW shares the stage's rules |
 | The context-cache proof's helper invariants of the registered replay grant are proved in the rules tasks only | the bound and wait tasks delete them and pass without them |
 | The page-request unit's proof shows that no page request ends twice and none is lost while held, not that a held record is eventually written or answered | the proof is of safety properties. The unit and top-level tests reach every end. The helper invariants on the record buffer's rows are proved only and not run in simulation |
 | That an early PRGR runs exactly once is proved in two pieces, the look-ahead's take and mark in `cmdq_fetch` and the head's retire in `cmdq`, joined through the mark bit that the `cmdq` harness cuts out | that a mark is set only by a take follows from the command buffer's structure and is not proved. The decode of the slot flags is checked in simulation only, because a proof that read the slot memory failed induction. Its counterexample was not shown to be reachable or unreachable |
@@ -216,7 +210,12 @@ Limits of the proofs, the reference model and the tests
 | Some checks of `top_prq_races` count a record write as issued before a write error or a disable when its AWVALID rose by then, and accept a page request presented during a drain that is not taken at its first chance | a write whose AWVALID has risen cannot be withdrawn, and the test cannot hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
 | An early PRGR's fields are compared with its command only by the command-queue unit testbench and the top-level tests | the proof's check of the offered payload repeats the register it is read from, and no bound assertion reads the command buffer |
 | The reference model predicts PQ_STATUS.BUSY from the record writes seen on the walker port | a record queued inside the block before its write is issued is not visible at the ports, so tests wait for BUSY instead of predicting each cycle of it |
-| `lgn_tbu_order.sv` holds about 630 lines of logic, past the split size of about 600 | it held about 610 before the page-request hint was added; its table, dependency and error-choice logic share the same per-entry state and were not split in this landing |
+| `lgn_main_tlb.sv` holds about 647 lines of logic, past the split size of about 600 | the PIN-fill report and the update port were moved into modules of their own; the remaining stages share the pipeline registers and were not split in this landing |
+| `top_issue_stage` HitPastStagedReadAtFlip places the flip marker to within one cycle of the hit's handshake, and assumes walks of fixed length | the flip is not seen at the ports, and the test finds it from the staged read's downstream page |
+| `top_dirty_fill` cannot see at the ports whether the fill of a write overwrote an unpinned clean entry, and assumes that an unpinned entry stays while its set has free ways | the specification gives no replacement rule; the pinned cases show a missing overwrite, and the unit testbenches of the micro-TLB and the main TLB check the overwrite exactly |
+| The quiesce-exit checks of `top_reset` cannot fail from a missing start-up count alone | no unit needs a clock edge at the end of a hold in this RTL; the checker's `a_wake_hold` covers that part of the rule |
+| The walker proof's `a_pin_fill` finds the PINs of a walk in the design's own waiter storage, and the independent walker testbench sends no PIN | only `a_pin_watched`, which follows one PIN, is independent of that storage, in one direction; the unit testbench's directed cases and the top-level PIN tests cover the rest |
+| The command-queue proof assumes that the main TLB sends no fill report after a stale or faulted PIN answer, and the main-TLB proof that a PIN fill arrives only after the report of the one before | simulation asserts the second at the ports and the first only in part |
 | The quiesce flush waits for the main TLB's, the context cache's and the walker's stale flags, not for the page-request unit's | no page request can be stale after the drain, because the drain waits for the page request in the central path and for every record write. This is reasoned and not tested |
 | The check of refused PRGRs in `prq_unit` uses an upper bound | the testbench does not predict the cycle in which a dropped last=0 request frees its reservation |
 | The sync-protocol model's page requests use one port and leave out quiesce, the context miss buffer's depth, context faults, process IDs, MSI and interrupts | the model is cut to the smallest size at which a page request, a PRGR and a SYNC collide. The top-level tests reach each left-out case, though not every one together with a PRGR and a SYNC. Quiesce is reached in `top_prq_races` QuiesceDeniedByPageRequest, QuiesceWithPageResponsesWaiting and QuiesceWithRequestInItsBuffer, and the context miss buffer's depth in ParkedContextMissesAfterQuiesce. Context faults are reached in `top_prq` AutomaticAnswers, process IDs in GroupsOnFourPorts and MixedTrafficWithBackpressure, MSI in PageQueueMsi, and interrupts in FullRing, RecordWriteError and PrgrToFullBuffer |
