@@ -35,12 +35,13 @@ module lgn_ptw_queue
   logic write;
   logic read;
   logic push_stale;
+  logic read_idle;
 
   // a push always takes the RAM port and reads use the free cycles
   assign head_free = !head_valid || head_take_i;
   assign bypass = push_i && count == '0 && !read_pending && head_free;
   assign write = push_i && !bypass;
-  assign read = !write && count != '0 && !read_pending && head_free;
+  assign read = !write && read_idle;
   assign push_stale = push_data_i.stale || inval_i;
 
   // the payload sits in RAM macros and the stale flags in flops, because an
@@ -136,9 +137,22 @@ module lgn_ptw_queue
     end
   end
 
+  // The counts are chosen by the late push at the end, from values formed without it, because
+  // the push comes from the main TLB's compare in the same cycle.
   logic [COUNT_W-1:0] count_next;
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_idle;
+  logic [COUNT_W-1:0] stale_next;
+  logic [COUNT_W-1:0] stale_up;
+  logic [COUNT_W-1:0] stale_idle;
 
-  assign count_next = count + COUNT_W'(write) - COUNT_W'(read);
+  assign read_idle  = count != '0 && !read_pending && head_free;
+  assign count_up   = count + 1'b1;
+  assign count_idle = read_idle ? count - 1'b1 : count;
+  assign count_next = write ? count_up : count_idle;
+  assign stale_up   = stale_count + 1'b1;
+  assign stale_idle = (read_idle && read_flag) ? stale_count - 1'b1 : stale_count;
+  assign stale_next = write ? (push_stale ? stale_up : stale_count) : stale_idle;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -159,7 +173,7 @@ module lgn_ptw_queue
       if (inval_i) begin
         stale_count <= count_next;
       end else begin
-        stale_count <= stale_count + COUNT_W'(write && push_stale) - COUNT_W'(read && read_flag);
+        stale_count <= stale_next;
       end
       read_pending <= read;
       if (bypass || read_pending) begin
