@@ -171,8 +171,11 @@ module lgn_main_tlb
 
   assign op_open = (rsp_count == '0) && !probe_valid_q[0] && !fill_due && !scan_forced &&
       !(in_inval && (inval_busy || s4_request));
+  // The handshake is closed in reset, but the stages take an operation by op_open alone, so that
+  // rst_ni, which arrives late through its port delay, stays off the SRAM and fill choice. An
+  // operation taken in reset changes only flops that the reset clears or that are read later.
   assign op_in.ready = rst_ni && op_open;
-  assign op_fire = op_in.valid && op_in.ready;
+  assign op_fire = op_in.valid && op_open;
   assign op_read = op_fire && in_probe;
 
   // The read set is selected without the reset term of the ready, because the reset input arrives
