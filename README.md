@@ -125,7 +125,7 @@ limits of the customer's requirements.
 | Formal proofs | 55 tasks of 15 harnesses pass, 51 unbounded proofs and 4 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 608,419 to 610,191 cells, an area of 98,385 to 98,448 um2 and worst setup slacks of 81.9, 154.1, 146.4 and 137.2 ps, with no failing endpoint | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 236.1 ps at WC and hold 14.5 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,051, 34,674 and 32,786 cells). The page-request unit (6,137 cells) and every unit whose sources changed for the page-request interface were laid out on that RTL, the TBU and the page-request unit on the final RTL, and the fault queue and the walk cache keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 164.9 ps at WC and hold 10.2 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,931 and 35,215 cells). The seven units whose sources changed in this landing (TBU, main TLB, command queue, walker, request arbiter, page-request unit and power controller) were laid out on the final RTL, and the other five keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 22 minutes | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
