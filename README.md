@@ -10,8 +10,10 @@ gated clock.
 
 This is release 1.0 with the page-request interface added, the first
 feature of the later work, and it is reported as version 1.1 in the
-VERSION register (major 1, minor 1). The design with the page-request
-interface meets 2.6 ns in four full-design `make synth` runs.
+VERSION register (major 1, minor 1). A micro-TLB hit adds one cycle also
+behind a table entry staged for issue, a PIN is pinned as its fill is
+written, and a write's fill replaces a clean TLB entry of its page. The
+design meets 2.6 ns in four full-design `make synth` runs.
 
 ```
  s0..s3 AXI4 (128b, AxUSER = PID:DID) ──► TBU x4 ──────────────────► m0..m3 AXI4 (48b PA)
@@ -124,8 +126,8 @@ limits of the customer's requirements.
 | RTL line and branch coverage | 99.7% of lines (3,887 of 3,900), 99.3% of branches (1,116 of 1,124), all 32 cover points hit, the page-request unit at 100% of its lines and branches | 90% each, every cover point | `make coverage` |
 | Formal proofs | 55 tasks of 15 harnesses pass, 51 unbounded proofs and 4 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). 15 rows are on the page-request interface's lines | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL with the page-request interface (default seed and `SYNTH_SEED` 1, 2 and 3) give 608,419 to 610,191 cells, an area of 98,385 to 98,448 um2 and worst setup slacks of 81.9, 154.1, 146.4 and 137.2 ps, with no failing endpoint | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 164.9 ps at WC and hold 10.2 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,931 and 35,215 cells). The seven units whose sources changed in this landing (TBU, main TLB, command queue, walker, request arbiter, page-request unit and power controller) were laid out on the final RTL, and the other five keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3) give 618,259 to 621,388 cells, an area of 99,463 to 99,674 um2 and worst setup slacks of 19.6, 51.0, 126.0 and 43.4 ps, with no failing endpoint | no negative slack | `make synth` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 242.9 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 34,016 and 35,062 cells). The seven units whose sources changed in this landing (TBU, main TLB, command queue, walker, request arbiter, page-request unit and power controller) were laid out on the final RTL, and the other five keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 22 minutes | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
