@@ -280,6 +280,22 @@ class TopTest(uvm_test):
             self.ring.push(command)
         await self.write_reg(Reg.CQ_TAIL, self.ring.tail)
 
+    async def pin_and_check(self, va, did, expected, write=False):
+        """Issue a PIN, wait until it retires, and check PIN_STATUS against the model and the test."""
+        await self.submit(Command(Opcode.PIN, did=did, address=va & ~0xFFF, write=write))
+        predicted = self.model.pin_status
+        self.check(predicted == expected, f"model gives PIN_STATUS {predicted} for {va:#x}, test expects {expected}")
+        for _ in range(400):
+            if await self.read_reg(Reg.CQ_HEAD) == self.ring.tail:
+                break
+            await ClockCycles(self.dut.clk_i, 5)
+        else:
+            self.check(False, f"PIN of {va:#x} never retired")
+        status = await self.read_reg(Reg.CQ_STATUS)
+        self.check(status & 0x2 == 0, f"CQ_STATUS {status:#x} after PIN of {va:#x} has ERR set")
+        self.check(status >> 8 & 0x3 == predicted,
+                   f"PIN of {va:#x} (WRITE={int(write)}): PIN_STATUS {status >> 8 & 3}, model gives {predicted}")
+
     async def sync(self, irq=False, timeout=20_000):
         """Issue a SYNC with an MSI and wait until the MSI is seen."""
         count = len(self.scoreboard.msi_seen)

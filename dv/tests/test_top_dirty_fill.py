@@ -179,18 +179,7 @@ class DirtyFillTest(TopTest):
     # PIN
 
     async def pin(self, va, expected, write=False):
-        await self.submit(Command(Opcode.PIN, did=DID, address=va & ~0xFFF, write=write))
-        predicted = self.model.pin_status
-        self.check(predicted == expected, f"model gives PIN_STATUS {predicted} for {va:#x}, test expects {expected}")
-        for _ in range(400):
-            if await self.read_reg(Reg.CQ_HEAD) == self.ring.tail:
-                break
-            await ClockCycles(self.dut.clk_i, 5)
-        else:
-            self.check(False, f"PIN of {va:#x} never retired")
-        status = await self.read_reg(Reg.CQ_STATUS)
-        self.check(status & 0x2 == 0, f"CQ_STATUS {status:#x} after PIN of {va:#x} has ERR set")
-        self.check(status >> 8 & 0x3 == predicted, f"PIN of {va:#x} (WRITE={int(write)}): PIN_STATUS {status >> 8 & 3}, model gives {predicted}")
+        await self.pin_and_check(va, DID, expected, write)
 
     async def refill_set(self, pages, rounds=2):
         """Reads of more pages of one set than it has ways, on every port, so that every unpinned way is replaced."""

@@ -4,7 +4,7 @@ from cocotb.triggers import ClockCycles
 from env import PORTS
 from test_top_fill_set import ASID, DID, VMID, FillSetTest, PinRaces, hot_page
 
-from lgn_model.formats import Command, Opcode, PinStatus, Reg
+from lgn_model.formats import Command, Opcode, PinStatus
 
 
 @pyuvm.test()
@@ -64,25 +64,8 @@ class PinLimitRacesFillsFastMemory(FillSetTest):
         self.check_no_walks()
 
 
-class WritePinTest(FillSetTest):
-    async def pin(self, va, expected, write=False):
-        await self.submit(Command(Opcode.PIN, did=DID, address=va & ~0xFFF, write=write))
-        predicted = self.model.pin_status
-        self.check(predicted == expected, f"model gives PIN_STATUS {predicted} for {va:#x}, test expects {expected}")
-        for _ in range(400):
-            if await self.read_reg(Reg.CQ_HEAD) == self.ring.tail:
-                break
-            await ClockCycles(self.dut.clk_i, 5)
-        else:
-            self.check(False, f"PIN of {va:#x} never retired")
-        status = await self.read_reg(Reg.CQ_STATUS)
-        self.check(status & 0x2 == 0, f"CQ_STATUS {status:#x} after PIN of {va:#x} has ERR set")
-        self.check(status >> 8 & 0x3 == predicted, f"PIN of {va:#x} (WRITE={int(write)}): PIN_STATUS {status >> 8 & 3}, model gives {predicted}")
-        return self.walker_cycle
-
-
 @pyuvm.test()
-class PinSharesDemandWalk(WritePinTest):
+class PinSharesDemandWalk(FillSetTest):
     """A PIN posted while demand misses of its page walk, reads or writes alike: OK, and its page is never walked again while pinned."""
 
     rounds = 6
