@@ -40,8 +40,14 @@ Parameters
      - Width of the AXI ID on the upstream and downstream ports. IDs
        pass from an upstream port to its downstream port unchanged.
 
-The following sizes are fixed and are reported in the CAP register
-where software needs them.
+The sizes below are those of the shipped configuration, and they are
+the only sizes that this specification defines. The CAP register
+reports them where software needs them. The unit sizes are also
+parameters of ``lgn_iommu``, which the project's own checks (lint,
+elaboration, some test suites and the layout of single units) set below
+their defaults. A reduced configuration is not specified, and every
+limit in this document, the 32 places and 16 miss-buffer entries of a
+port and the pin limits included, is that of the shipped sizes.
 
 .. list-table::
    :header-rows: 1
@@ -1266,8 +1272,8 @@ PQ_HEAD itself. Only the low CQ_SIZE (FQ_SIZE, PQ_SIZE) bits of the
 ring indices are used, and software must write values below the ring
 size.
 
-A status bit of IRQ_STATUS, CQ_STATUS, FQ_STATUS or PQ_STATUS whose
-event occurs in the same cycle as a write that clears it stays set.
+A status bit of IRQ_STATUS, CQ_STATUS, FQ_STATUS or PQ_STATUS that its
+event sets in the access cycle of a write that clears it stays set.
 Changing CTRL.DIR_MODE, DDT_BASE or a directory or context in memory
 does not clear any cached state. Software issues INVAL_CTX or INVAL_ALL
 and then a SYNC to make the change visible to every later translation.
@@ -1277,7 +1283,12 @@ Performance counters
 
 The counters are 32 bits wide, count up by one per event and wrap from
 0xFFFFFFFF to 0. A write of any value to a counter clears it. A counter
-that counts several events in one cycle adds each of them.
+that counts several events in one cycle adds each of them. XLATE_Pp and
+UTLB_HIT_Pp count a transaction in the cycle after its address
+handshake, FAULT_RECORD and PRQ_RECORD count a record in the cycle after
+the B handshake of its write, and IDLE_GATED counts each gated cycle in
+that cycle itself. The cycle in which a counter write or read acts is
+given in `Ordering and concurrency`_.
 
 .. list-table::
    :header-rows: 1
@@ -1315,6 +1326,8 @@ that counts several events in one cycle adds each of them.
      - WALK_READ
      - A page-table read was issued on the walker port by a walk slot.
        Directory, command and AtomicCompare transactions are not counted.
+       The read is counted in the first cycle in which its ARVALID is
+       high, not at its handshake.
    * - 0x134
      - FAULT_RECORD
      - A fault record write was acknowledged and FQ_TAIL moved.
@@ -1453,22 +1466,39 @@ Outstanding limits
 
    * - Limit, per port
      - Value
-   * - Miss-buffer entries: transactions that missed, wait for their
-       turn in ID or AW order, wait for a local error response or are
-       stalled, and prefetches (AR and AW together)
-     - 16
-   * - Transactions issued downstream and waiting for their last R beat
-       or their B response (reads and writes together)
+   * - Places: transactions accepted and not yet done (reads and writes
+       together)
      - 32
+   * - Miss-buffer entries: translation requests queued or sent,
+       prefetches included, and stalled transactions (AR and AW
+       together)
+     - 16
 
-A transaction holds one of the 32 places from its handshake until its
-last R beat, its B response or the end of its local error response,
-so a transaction that waits in the table or in an issue stage already
-has its place when it is issued. A transaction that hits and can issue
-at once needs no miss-buffer entry. A port holds AWREADY and ARREADY low when it could not store one
-more transaction within these limits, and while a quiesce request
-drains or is granted (see `Power and Q-channel`_). A prefetch is sent only when a
-miss-buffer entry is free.
+A transaction takes one of the 32 places at its handshake and gives it
+back as follows:
+
+* a transaction issued downstream, at its last R handshake or its B
+  handshake on the downstream port,
+* a terminated read, when the last beat of its local burst is sent
+  upstream,
+* a terminated write, when its local B response enters the port's
+  two-entry B buffer.
+
+A downstream R beat or B response, or a local B response, that waits
+in the port's two-entry R or B buffer therefore holds no place. A
+transaction that waits in the table or in an issue stage already has
+its place when it is issued.
+
+The miss buffer does not limit acceptance. A port holds AWREADY and
+ARREADY low while every place is taken, while a quiesce request drains
+or is granted (see `Power and Q-channel`_), and as `Latency`_ states.
+With one place free, AR and AW are offered it in alternate cycles. A
+transaction that misses while every miss-buffer entry is taken waits in
+the port's table until one is free. A transaction that waits for its
+turn in ID or AW order, for its local error response or on the entry of
+another transaction takes no entry, and neither does a hit that can
+issue at once. A prefetch is sent only when a miss-buffer entry is
+free.
 
 Local error responses
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1916,6 +1946,11 @@ Entries other than pinned main-TLB entries may be evicted at any time.
 Faults are never cached, and a transaction that faulted walks again
 when it is retried.
 
+The set-associative array has 512 sets of four ways. A 4 KiB entry is
+placed in set VPN[8:0] and a 2 MiB entry in set VPN[17:9], where VPN is
+bits 63:12 of the upstream address (the VA page of a PIN). 1 GiB and
+512 GiB entries go to the superpage array.
+
 A walk result waits in the main TLB's fill queue of eight until it is
 written. A result that arrives while the queue holds eight and none is
 written in that cycle is dropped. A drop only costs a walk, because the
@@ -2029,10 +2064,10 @@ fault.
      - The entry is pinned, or was already pinned. Also for a BYPASS
        context or BARE directory mode, where nothing is pinned.
    * - 1 LIMIT
-     - The set already holds two pinned ways, or eight superpage entries
-       are already pinned, when the entry would add a pin at the lookup
-       or at its fill. The entry is not pinned, though it may be filled
-       as an ordinary entry. A fill that overwrites a pinned entry of
+     - The set of the entry (see `TLB model`_) already holds two pinned
+       ways, or eight superpage entries are already pinned, when the
+       entry would add a pin at the lookup or at its fill. The entry is
+       not pinned, though it may be filled as an ordinary entry. A fill that overwrites a pinned entry of
        its own page adds no pin (see `TLB model`_).
    * - 2 FAULT
      - The translation faulted, including directory OFF, FAULT_ALL and
@@ -2602,7 +2637,12 @@ and the page-request channels stop accepting requests (``prq_ready``
 low), while W beats of accepted writes and every response, page
 responses included, still flow. The
 command queue stops after the command in execution retires, and a SYNC
-in progress completes first. The block then waits until every
+in progress completes first. A command is in execution when it started
+before the request was seen, and it starts once it is at CQ_HEAD and
+its read data has arrived. A command whose read data has not arrived
+when the request is seen is not in execution. It stays at CQ_HEAD, and
+the request is denied at the end of the drain. The block then waits
+until every
 downstream transaction has had its response, and every walk, directory
 walk, prefetch, record write (page-request records included), MSI
 write and page request in the central pipeline has finished. After this
@@ -2639,8 +2679,15 @@ output comes from a flop. Another is the physical page (bits 47:12)
 of ARADDR and AWADDR on a downstream port in the first cycle of an
 address that a micro-TLB hit issued. That page is read from the
 micro-TLB by an entry index registered at the upstream handshake, and
-is held in a flop from the next cycle on. Both are timed against the
-output delay of the constraints. The upstream AWREADY and ARREADY and
+is held in a flop from the next cycle on. The others are the outputs
+of the register port and three readies. ``apb_pready``,
+``apb_pslverr`` and ``apb_prdata`` are decoded from ``apb_psel``,
+``apb_penable``, ``apb_paddr``, ``apb_pwrite`` and ``apb_pstrb``, and
+``apb_prdata`` also passes the register read multiplexer. The
+downstream BREADY and RREADY and the upstream WREADY are gated by
+``rst_ni`` (see `Reset`_). All of these exceptions are timed against
+the input and output delays of the constraints. The upstream AWREADY
+and ARREADY and
 every ``prq_ready`` also pass a decode of the Q-channel state register,
 which holds them at 0 during a drain and while stopped. Their other
 input is a flop, which is 0 in every cycle of reset.
@@ -2662,9 +2709,11 @@ ends at the first rising edge at which ``rst_ni`` is high again.
    * - Upstream AWREADY, WREADY, ARREADY, BVALID, RVALID,
        ``prq_ready``, ``prs_valid``
      - 0
-   * - Downstream and walker-port AWVALID, WVALID, ARVALID, BREADY,
-       RREADY
+   * - Downstream and walker-port AWVALID, WVALID, ARVALID, walker-port
+       BREADY and RREADY
      - 0
+   * - Downstream BREADY and RREADY
+     - 0 while ``rst_ni`` is low, 1 in the last cycle of reset
    * - ``apb_pready``, ``apb_pslverr``, ``irq_o``, ``qdeny_o``
      - 0
    * - ``qacceptn_o``
@@ -2857,10 +2906,22 @@ accept every order.
      - Each fault gets its own slot, and records are written in the
        order of reservation. The order between faults of different
        ports is free.
-   * - Counter event and counter write in one cycle
-     - The write wins and the counter reads 0 afterwards.
-   * - Status event and W1C write in one cycle
-     - The bit stays set.
+   * - Counter event and counter write
+     - A register write acts in its access cycle, the cycle in which
+       ``apb_penable`` is high. An event is dated by the cycle in which
+       its counter counts it (see `Performance counters`_). A write to
+       the counter loses the events dated in its access cycle and keeps
+       those dated later, and a read returns those dated before its
+       access cycle. A write therefore loses the translations whose
+       handshake falls in its setup cycle and keeps those of its access
+       cycle, and a read of XLATE_Pp returns the handshakes up to two
+       cycles before its access cycle.
+   * - Status event and W1C write
+     - A status bit that its event sets in the access cycle of a write
+       that clears it stays set. IRQ_STATUS.FAULT and IRQ_STATUS.PRQ are
+       set in the cycle after the B handshake of the record's write, so
+       they stay set when that handshake falls in the write's setup
+       cycle or later.
 
 Targets
 -------
@@ -2898,6 +2959,26 @@ figure next to its limit.
        TLB makes at most one SRAM read per eight translations.
      - IDLE_GATED over the idle cycles of the trace, and TLB_SRAM_READ
        over the sum of XLATE_Pp.
+
+The walk-efficiency workload (``make test``, ``top_perf``
+WalkEfficiency) has four nested Sv48x4 devices, one on each port, that
+share one VMID, one ASID and their stage-1 and stage-2 tables. Each
+device reads 64 bytes at offsets 0 and 2 KiB of each of 48 consecutive
+4 KiB pages, starting with cold caches, with CTRL.PF_DIST = 2 and a
+150-cycle memory. Its stage-1 leaves are 4 KiB pages in two 2 MiB
+stage-2 leaves.
+
+The activity trace (``make test``, ``top_perf`` IdleActivity) runs on
+one Sv39 device with CTRL.PF_DIST = 1, IDLE_HYST at its reset value of
+16 and a 150-cycle memory. It has six periods. Each reads 256 bytes
+from each of four 4 KiB pages not used before on ports 0 and 1, writes
+64 bytes to each of them on ports 2 and 3, and then stays idle until
+the trace so far is 90% idle. On average a period holds about 460
+cycles that are not idle and 4,170 idle cycles. The activity target
+applies to this trace at IDLE_HYST = 16. Every enable stays on for
+IDLE_HYST cycles after its unit's last activity, so a trace with
+shorter gaps or a larger IDLE_HYST gives a smaller share of gated idle
+cycles.
 
 An idle cycle of a trace is one in which no upstream transaction, APB
 transfer, command or fault record is outstanding.

@@ -385,8 +385,9 @@ Main-TLB stage
 The set-associative array holds 4 KiB and 2 MiB entries in 512 sets of
 four ways. Each way is two 256 x 128 macros, and a lookup enables one
 macro per way. The set index is VA[20:12] for 4 KiB and VA[29:21] for
-2 MiB. The size predictor in the context entry picks the size to probe
-first. Sticky bits, one per size, record whether the context has filled
+2 MiB, or the low bits of these in a configuration with fewer sets. The
+size predictor in the context entry picks the size to probe first.
+Sticky bits, one per size, record whether the context has filled
 an entry of that size since its context entry was loaded, and a size
 that was never filled is not probed unless some way of the
 set-associative array is pinned, so that a pinned entry is found by a
@@ -1071,10 +1072,20 @@ count has run out.
 Timing
 ~~~~~~
 
-Every top-level output except ``qactive_o`` and the physical page of a
-downstream address in the first cycle of a micro-TLB hit comes from a
-flop. That page passes the micro-TLB's read multiplexer after the
-registered entry index. An upstream address passes only the micro-TLB
-compare before a flop. No
+Every top-level output comes from a flop except the following, which
+are timed against the input and output delays of the constraints:
+
+* ``qactive_o``, an OR of the upstream address and page-request
+  valids, ``apb_psel`` and the registered busy flag,
+* the physical page of a downstream address in the first cycle of a
+  micro-TLB hit, which passes the micro-TLB's read multiplexer after the
+  registered entry index,
+* ``apb_pready``, ``apb_pslverr`` and ``apb_prdata``, decoded from
+  ``apb_psel``, ``apb_penable``, ``apb_paddr``, ``apb_pwrite`` and
+  ``apb_pstrb``, with ``apb_prdata`` through the read multiplexer,
+* the downstream BREADY and RREADY and the upstream WREADY, which are
+  gated by ``rst_ni``.
+
+An upstream address passes only the micro-TLB compare before a flop. No
 path holds more than one SRAM access, one 4-way tag compare or one
 64-bit add.

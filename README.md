@@ -66,9 +66,10 @@ design meets 2.6 ns in four full-design `make synth` runs.
   handshake.
 - Unit sizes (micro-TLB, miss buffer, downstream tracker, context cache and
   its miss buffer, main-TLB sets, superpage array and fill queue, walk
-  cache, walk slots and walker queue) are parameters of `lgn_iommu`, which
-  can be reduced below their defaults. Lint, elaboration and some suites
-  also run a reduced configuration.
+  cache, walk slots and walker queue) are parameters of `lgn_iommu`. The
+  specification defines only the shipped sizes. The reduced
+  configurations that lint, elaboration, some suites and the unit
+  layouts run serve the project's own checks.
 
 The specification is `doc/interface.rst`, the microarchitecture
 `doc/microarchitecture.rst`, the design review `doc/design_review.rst` and
