@@ -11,11 +11,15 @@ module lgn_mem_if_chk
     input logic [  MEM_ID_W-1:0] ar_id,
     input logic [      PA_W-1:0] ar_addr,
     input logic [     LEN_W-1:0] ar_len,
+    input logic [           2:0] ar_size,
+    input logic [           1:0] ar_burst,
     input logic                  aw_valid,
     input logic                  aw_ready,
     input logic [  MEM_ID_W-1:0] aw_id,
     input logic [      PA_W-1:0] aw_addr,
     input logic [     LEN_W-1:0] aw_len,
+    input logic [           2:0] aw_size,
+    input logic [           1:0] aw_burst,
     input logic [           5:0] aw_atop,
     input logic                  w_valid,
     input logic                  w_ready,
@@ -62,19 +66,46 @@ module lgn_mem_if_chk
 
   // handshakes hold until accepted
   ar_stable :
-  assert property (ar_valid && !ar_ready |=> ar_valid && $stable({ar_id, ar_addr, ar_len}));
+  assert property (ar_valid && !ar_ready |=> ar_valid && $stable(
+      {ar_id, ar_addr, ar_len, ar_size, ar_burst}
+  ));
   aw_stable :
   assert property (aw_valid && !aw_ready |=> aw_valid && $stable(
-      {aw_id, aw_addr, aw_len, aw_atop}
+      {aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_atop}
   ));
   w_stable :
   assert property (w_valid && !w_ready |=> w_valid && $stable({w_data, w_strb, w_last}));
 
-  // no burst crosses a 4 KiB boundary
+  // An INCR burst stays in its 4 KiB page. A WRAP burst stays in its aligned block of 2, 4, 8 or
+  // 16 beats, which a legal length and a start at a beat boundary give.
+  function automatic logic burst_bounded(input logic [PAGE_W-1:0] offset,
+                                         input logic [LEN_W-1:0] len, input logic [2:0] size,
+                                         input logic [1:0] burst);
+    logic [PAGE_W-1:0] beat_mask;
+    beat_mask = (PAGE_W'(1) << size) - PAGE_W'(1);
+    if (burst == AXI_BURST_WRAP) begin
+      return (len inside {8'd1, 8'd3, 8'd7, 8'd15}) && ((offset & beat_mask) == '0);
+    end
+    return 32'(offset >> size) + 32'(len) < ((32'd1 << PAGE_W) >> size);
+  endfunction
+
   ar_within_page :
-  assert property (ar_valid |-> 10'(ar_addr[11:3]) + 10'(ar_len) < 10'd512);
+  assert property (ar_valid |-> burst_bounded(ar_addr[PAGE_W-1:0], ar_len, ar_size, ar_burst));
   aw_within_page :
-  assert property (aw_valid |-> 10'(aw_addr[11:3]) + 10'(aw_len) < 10'd512);
+  assert property (aw_valid |-> burst_bounded(aw_addr[PAGE_W-1:0], aw_len, aw_size, aw_burst));
+
+  // reads are INCR of 8-byte beats, writes INCR, and 4 bytes only for a single-beat MSI
+  ar_kind :
+  assert property (ar_valid |-> ar_burst == AXI_BURST_INCR && ar_size == AXI_SIZE_8B);
+  aw_kind :
+  assert property (aw_valid && aw_atop == '0 |-> aw_burst == AXI_BURST_INCR &&
+                   (aw_size == AXI_SIZE_8B || (aw_size == AXI_SIZE_4B && aw_len == '0)));
+
+  // an AtomicCompare wraps when its compare value is the upper doubleword of its 16 bytes
+  aw_atomic_form :
+  assert property (aw_valid && aw_atop != '0 |-> aw_atop == ATOP_COMPARE && aw_len == 8'd1 &&
+                   aw_size == AXI_SIZE_8B && aw_addr[2:0] == '0 &&
+                   aw_burst == (aw_addr[3] ? AXI_BURST_WRAP : AXI_BURST_INCR));
 
   // every response belongs to an outstanding transaction
   r_outstanding :

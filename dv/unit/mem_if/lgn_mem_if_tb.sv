@@ -14,6 +14,7 @@ module lgn_mem_if_tb;
   localparam logic [PA_W-1:0] PRQ_WRITE_BASE = 48'h0000_2C00_0000;
   localparam logic [PA_W-1:0] PTE_BASE = 48'h0000_3000_0000;
   localparam int unsigned ERROR_BIT = 20;
+  localparam logic [PAGE_W-1:0] PAGE_END_PTE = 12'hff8;
 
   typedef logic [MEM_DATA_W-1:0] word_t;
   typedef logic [PA_W-4:0] dword_addr_t;
@@ -159,6 +160,7 @@ module lgn_mem_if_tb;
   int unsigned fltq_writes_issued = 0;
   int unsigned prq_writes_issued = 0;
   int unsigned atomic_failures_seen = 0;
+  int unsigned page_end_atomics = 0;
   int unsigned errors_seen = 0;
   logic [PA_W-1:0] write_next[3] = '{CMDQ_WRITE_BASE, FLTQ_WRITE_BASE, PRQ_WRITE_BASE};
   bit traffic_on = 1'b1;
@@ -348,6 +350,7 @@ module lgn_mem_if_tb;
         aw.burst = ptw_wr.req_addr[3] ? 2'b10 : AXI_BURST_INCR;
         aw.atop  = ATOP_COMPARE;
         expected_aw[ptw_wr.req_tag].push_back(aw);
+        if (ptw_wr.req_addr[PAGE_W-1:0] == PAGE_END_PTE) page_end_atomics++;
         original = pte_shadow.exists(ptw_wr.req_addr[PA_W-1:3]) ?
             pte_shadow[ptw_wr.req_addr[PA_W-1:3]] : initial_word(ptw_wr.req_addr);
         expected.data = original;
@@ -373,7 +376,12 @@ module lgn_mem_if_tb;
           logic [PA_W-1:0] addr;
           word_t current;
           logic [MEM_WR_BEATS-1:0][MEM_DATA_W-1:0] data;
-          addr = PTE_BASE + slot * 'h100 + $urandom_range(3) * 8;
+          // the last entry of a table wraps its swap beat back to the entry below
+          if (page_end_atomics == 0 || chance(10)) begin
+            addr = PTE_BASE + PAGE_END_PTE;
+          end else begin
+            addr = PTE_BASE + slot * 'h100 + $urandom_range(3) * 8;
+          end
           if (chance(10)) addr[ERROR_BIT] = 1'b1;
           current = pte_shadow.exists(addr[PA_W-1:3]) ? pte_shadow[addr[PA_W-1:3]] :
               initial_word(addr);
@@ -864,10 +872,12 @@ module lgn_mem_if_tb;
     if (atomic_failures_seen == 0 || errors_seen == 0) begin
       fail("the run made no failed compare or no error response");
     end
+    if (page_end_atomics == 0) fail("no AtomicCompare at the last entry of a page");
 
     $display(
-        "reads %0d/%0d/%0d, atomics %0d (%0d compares failed), writes %0d/%0d/%0d, errors %0d, words checked %0d",
+        "reads %0d/%0d/%0d, atomics %0d (%0d compares failed, %0d at a page end), writes %0d/%0d/%0d, errors %0d, words checked %0d",
         ptw_reads_done, ctx_reads_done, cmdq_reads_done, ptw_writes_done, atomic_failures_seen,
+        page_end_atomics,
         cmdq_writes_done, fltq_writes_done, prq_writes_done, errors_seen, checked_words);
     if (failures == 0) $display("PASS lgn_mem_if_tb");
     else $display("FAIL lgn_mem_if_tb with %0d failures", failures);
