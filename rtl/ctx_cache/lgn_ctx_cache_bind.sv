@@ -32,11 +32,16 @@ bind lgn_ctx_cache lgn_ctx_cache_chk #(
     .mb_ready     (mb_ready),
     .mb_direct    (mb_direct),
     .mb_req       (mb_req),
-    .stage_valid  (stage_valid),
-    .hit_vec      (hit_vec),
     .walk_busy    (walk_busy),
     .walk_start   (walk_start),
     .walk_did     (walk_did),
     .walk_pid     (walk_pid),
-    .ctx_stale    (sync.ctx_stale)
+    .ctx_stale    (sync.ctx_stale),
+    .entry_valid  (cc_valid),
+    .entry_did    (cc_did),
+    .entry_pid    (cc_pid),
+    .entry_ctx    (cc_ctx),
+    .fill         (walk_fill),
+    .fill_idx     (fill_idx),
+    .fill_pide    (walk_ctx.pide)
 );

@@ -3,7 +3,8 @@ module lgn_ctx_cache_chk
 #(
     parameter int unsigned CTX_ENTRIES  = lgn_pkg::CTX_ENTRIES,
     parameter int unsigned CTX_MB_DEPTH = lgn_pkg::CTX_MB_DEPTH,
-    parameter int unsigned MB_W         = $clog2(CTX_MB_DEPTH)
+    parameter int unsigned MB_W         = $clog2(CTX_MB_DEPTH),
+    parameter int unsigned ENTRY_W      = $clog2(CTX_ENTRIES)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,13 +39,19 @@ module lgn_ctx_cache_chk
     input logic  [CTX_MB_DEPTH-1:0] mb_ready,
     input logic  [CTX_MB_DEPTH-1:0] mb_direct,
     input xreq_t [CTX_MB_DEPTH-1:0] mb_req,
-    input logic                     stage_valid,
-    input logic  [ CTX_ENTRIES-1:0] hit_vec,
     input logic                     walk_busy,
     input logic                     walk_start,
     input logic  [       DID_W-1:0] walk_did,
     input logic  [       PID_W-1:0] walk_pid,
-    input logic                     ctx_stale
+    input logic                     ctx_stale,
+
+    input logic [CTX_ENTRIES-1:0]            entry_valid,
+    input logic [CTX_ENTRIES-1:0][DID_W-1:0] entry_did,
+    input logic [CTX_ENTRIES-1:0][PID_W-1:0] entry_pid,
+    input ctx_t [CTX_ENTRIES-1:0]            entry_ctx,
+    input logic                              fill,
+    input logic [    ENTRY_W-1:0]            fill_idx,
+    input logic                              fill_pide
 );
 
   // handshakes
@@ -154,9 +161,43 @@ module lgn_ctx_cache_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) park && !take_replay |-> mb_free_any)
   else $error("miss buffer overflow");
 
-  a_single_hit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid |-> $onehot0(hit_vec))
-  else $error("two context-cache entries match one request");
+  // A stale per-PID entry and a PID-less entry of one device can both match once its context
+  // changed in memory, until an invalidation covers them. The cache itself never loads one key
+  // twice: the device ID, PIDE, and the PID where PIDE is set.
+  function automatic logic same_key(input logic [DID_W-1:0] did_a, input logic pide_a,
+                                    input logic [PID_W-1:0] pid_a, input logic [DID_W-1:0] did_b,
+                                    input logic pide_b, input logic [PID_W-1:0] pid_b);
+    return (did_a == did_b) && (pide_a == pide_b) && (!pide_a || (pid_a == pid_b));
+  endfunction
+
+  logic [CTX_ENTRIES-1:0] fill_key_held;
+  logic [CTX_ENTRIES-1:0] key_repeated;
+
+  always_comb begin
+    for (int e = 0; e < CTX_ENTRIES; e++) begin
+      fill_key_held[e] = entry_valid[e] && (fill_idx != ENTRY_W'(e)) &&
+          same_key(entry_did[e], entry_ctx[e].pide, entry_pid[e], walk_did, fill_pide, walk_pid);
+      key_repeated[e] = 1'b0;
+      for (int other = e + 1; other < CTX_ENTRIES; other++) begin
+        key_repeated[e] |= entry_valid[e] && entry_valid[other] && same_key(
+            entry_did[e],
+            entry_ctx[e].pide,
+            entry_pid[e],
+            entry_did[other],
+            entry_ctx[other].pide,
+            entry_pid[other]
+        );
+      end
+    end
+  end
+
+  a_fill_key_new :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill |-> fill_key_held == '0)
+  else $error("context-cache fill writes a key that another valid entry holds");
+
+  a_key_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_repeated == '0)
+  else $error("two valid context-cache entries hold one key");
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_start |-> !walk_busy)

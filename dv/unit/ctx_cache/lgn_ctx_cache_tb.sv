@@ -455,6 +455,7 @@ module lgn_ctx_cache_tb #(
   int n_page_ok = 0;
   int n_page_fault = 0;
   int n_cause[256];
+  int n_double_hits = 0;
   bit saw_stale = 0;
 
   function automatic int tag_of(xreq_t r);
@@ -591,6 +592,7 @@ module lgn_ctx_cache_tb #(
     mem_req_taken = mem_rd.req_valid && mem_rd.req_ready;
 
     if (sync.ctx_stale) saw_stale = 1;
+    if (u_dut.stage_valid && !$onehot0(u_dut.hit_vec)) n_double_hits++;
 
     if (req_was_waiting && op_out.valid && op_out.ready) begin
       req_ops_passed++;
@@ -1671,6 +1673,67 @@ module lgn_ctx_cache_tb #(
     mem_ready_rate = 70;
   endtask
 
+  // directed: device 2 drops PIDE in memory, and a context invalidation of another PID leaves
+  // its PID-17 entry cached. A miss of PID 3 loads the PID-less context beside it, so a lookup of
+  // PID 17 matches both entries and may take either context. A context invalidation without a
+  // PID then removes both.
+  task automatic test_stale_pid_entry();
+    pipe_op_t op;
+    xreq_t r;
+    cmd_op_t inv;
+    int device;
+    int double_hits;
+    device = 2;
+    start_directed_stream();
+    write_context(device, 0, int'(MODE_S1), 1, 6, 2'b01);
+    write_pt_entry(device, 17, 0);
+    write_pt_entry(device, 3, 0);
+    r = keyed_request(device, 17, 0);
+    r.req.vpn = 52'h42;
+    single(r, op);
+    if (!op.ctx.pide) fail($sformatf("stale entry: PID-17 lookup got %p", op));
+
+    // the old context stays a legal answer until the window is closed below
+    window_open = 1;
+    modify_pending = 1;
+    window_close_at = 32'h7fff_ffff;
+    write_context(device, 0, int'(MODE_S1), 0, 6, 2'b01);
+    inv = '0;
+    inv.kind = COP_INVAL;
+    inv.inval.scope = INV_CTX;
+    inv.inval.did = dev_did[device];
+    inv.inval.pid_valid = 1'b1;
+    inv.inval.pid = PID_W'(5);
+    send_cmd(inv);
+    drain(200);
+
+    r = keyed_request(device, 3, 1);
+    r.req.vpn = 52'h42;
+    single(r, op);
+    if (op.resolved || op.ctx.pide) fail($sformatf("stale entry: PID-3 lookup got %p", op));
+    double_hits = n_double_hits;
+    r = keyed_request(device, 17, 2);
+    r.req.vpn = 52'h42;
+    single(r, op);
+    if (n_double_hits == double_hits) fail("stale entry: PID-17 lookup matched one entry");
+    drain(200);
+    window_open = 0;
+    old_mem.delete();
+    modify_pending = 0;
+
+    write_context(device, 0, int'(MODE_S1), 1, 6, 2'b01);
+    inv.inval.pid_valid = 1'b0;
+    inv.inval.pid = '0;
+    send_cmd(inv);
+    drain(200);
+    double_hits = n_double_hits;
+    r = keyed_request(device, 17, 3);
+    r.req.vpn = 52'h42;
+    single(r, op);
+    if (!op.ctx.pide || n_double_hits != double_hits)
+      fail("stale entry: a context invalidation without a PID left an entry of the device");
+  endtask
+
   initial begin
     int phases;
     clear_model();
@@ -1705,6 +1768,9 @@ module lgn_ctx_cache_tb #(
     expect_idle("storm waits");
     test_page_requests();
     expect_idle("page requests");
+    test_stale_pid_entry();
+    drain(500);
+    expect_idle("stale entry");
 
     // random traffic in phases of different pressure
     phases = 16;
