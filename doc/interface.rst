@@ -1497,8 +1497,8 @@ transaction that misses while every miss-buffer entry is taken waits in
 the port's table until one is free. A transaction that waits for its
 turn in ID or AW order, for its local error response or on the entry of
 another transaction takes no entry, and neither does a hit that can
-issue at once. A prefetch is sent only when a miss-buffer entry is
-free.
+issue at once. A prefetch is sent only when at least two miss-buffer
+entries are free, so that one stays for a demand miss.
 
 Local error responses
 ~~~~~~~~~~~~~~~~~~~~~
