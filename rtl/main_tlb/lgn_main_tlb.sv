@@ -379,7 +379,7 @@ module lgn_main_tlb
       s4_replace = '{
           valid: 1'b1,
           superpage: 1'b0,
-          index: set_replace_index(s4_size_q == PAGE_2M, clean_way),
+          index: set_replace_index(way_data[clean_way].size == PAGE_2M, clean_way),
           pinned: way_pinned[clean_way]
       };
     end else if (sp_clean && !s4_second_q) begin
