@@ -2291,6 +2291,50 @@ module lgn_main_tlb_tb #(
     if (superpage_copies(clean) != 1) fail("clean superpage copy beside the dirty one");
     lookup(0, page, EXPECT_HIT, 1, acc(1));
     wait_idle();
+
+    // a 4 KiB clean copy in the set that its 2 MiB index also names, met by the 2 MiB probe
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    page = vpn_at(0, 63 * 512 + 63);
+    void'(page_table(0, TAG_VPN_W'(page), clean));
+    set = set_of(clean);
+    if (vpn_set(TAG_VPN_W'(page), 1) != set || clean.size != PAGE_4K || clean.dirty) begin
+      fail("page is no 4 KiB clean page with equal set indices");
+    end
+    pred_override = 'b001;
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    taken = replace_taken;
+    lookup(0, page, EXPECT_MISS, -1, acc(1));
+    wait_idle();
+    if (!last_walk.replace.valid || last_walk.replace.pinned) fail("2 MiB probe named no way");
+    if (replace_taken != taken + 1) fail("write fill did not overwrite the clean way");
+    if (copies(0, page, 0) != 1 || copies(0, page, 1) != 0) fail("clean copy beside the dirty one");
+
+    // the same pinned by two read PINs: the 4 KiB probe goes first and the 2 MiB probe names the
+    // way last, and the PIN write's fill takes the pinned way without a second pin
+    inval(inval_of(INV_ALL, 0));
+    wait_idle();
+    pin_reports[PIN_FILL_PINNED] = 0;
+    pin_reports[PIN_FILL_LIMIT] = 0;
+    pin_reports[PIN_FILL_DROPPED] = 0;
+    lookup(0, page, EXPECT_MISS);
+    wait_idle();
+    lookup(0, page, EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    lookup(0, page, EXPECT_HIT, 1, acc(), 1);
+    wait_idle();
+    taken = replace_pinned_taken;
+    lookup(0, page, EXPECT_MISS, -1, acc(1), 1);
+    wait_idle();
+    if (!last_walk.replace.valid || !last_walk.replace.pinned) fail("2 MiB probe named no pin");
+    expect_reports(1, 0, 0, "PIN write over a pinned clean copy named by the 2 MiB probe");
+    if (replace_pinned_taken != taken + 1) fail("PIN write fill did not take the pinned clean way");
+    if (ones(row_pinned[set]) != 1 || pins.size() != 1) fail("PIN write fill pinned a second way");
+    if (copies(0, page, 1) != 0) fail("pinned clean copy beside the dirty one");
+    lookup(0, page, EXPECT_HIT, 1, acc(1), 1);
+    wait_idle();
+    pred_override = -1;
     hint_expected = 0;
     inval(inval_of(INV_ALL, 0));
     wait_idle();
