@@ -658,7 +658,8 @@ of the second probe's set takes its place.
      - The copy is a superpage entry.
    * - ``index``
      - Superpage entry, or for the set-associative array the way in
-       bits 1:0 and 1 in bit 2 for the 2 MiB set.
+       bits 1:0 and in bit 2 the size class of the entry in that way
+       (1 for 2 MiB), whichever probe found it.
    * - ``pinned``
      - The copy's pin bit at the lookup.
 
