@@ -1407,7 +1407,10 @@ ready, a channel takes an address in every second cycle.
        the cycle before or holds one in its issue stage (AR only,
        because on AW the staged write is earlier in AW order).
    * - Main-TLB hit
-     - At most 10 cycles (see `Targets`_ for the budget). An answer that
+     - At most 10 cycles (see `Targets`_ for the measured figures).
+       Four ports that miss in one cycle with hits that need a second
+       probe miss this target and take up to 13 cycles (``make test``,
+       suite ``top_ports_second_probe``). An answer that
        arrives in the cycle its channel chooses another ready entry, or
        in a cycle with an address handshake on its channel, takes at
        most 2 cycles more than alone.
@@ -2902,11 +2905,16 @@ figure next to its limit.
 An idle cycle of a trace is one in which no upstream transaction, APB
 transfer, command or fault record is outstanding.
 
-The main-TLB hit latency is budgeted at 7 cycles for a lookup that
-meets no other request at the arbiter, and 9 when it needs a second
-probe: the TBU sends its request one cycle after the handshake from a
-registered copy of its micro-TLB lookup, and the request leaves the
-next cycle. When four ports miss in the same cycle, arbitration adds up
-to three cycles to the last of them, for 10, or 12 when that request
-also needs a second probe. The last case exceeds the target of ten, and
-the latency test measures and reports it.
+A main-TLB hit that meets no other request at the arbiter adds 6
+cycles on AR and AW (``make test``, suite ``top_latency``), and 8 on AR
+when it needs a second probe (suite ``top_ports``). When four ports miss
+in the same cycle, arbitration adds up to three cycles to the last of
+them. Four hits of one probe each add 6 to 9 cycles, measured on AR for
+4 KiB pages and on AR and AW for 2 MiB pages with the size predictor on
+2 MiB (suite ``top_ports``). Four hits that need a second probe miss the
+target of ten cycles, because the set-associative array serves one
+probe per cycle and the four requests take up to eight reads in a row.
+On AR and on AW alike, 2 MiB pages with the predictor on 4 KiB add 11,
+8, 9 and 12 cycles on ports 0 to 3, and 4 KiB pages with the predictor
+on 2 MiB add 13, 8, 9 and 12 (suite ``top_ports_second_probe``, a known
+issue).

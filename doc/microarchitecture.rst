@@ -1024,15 +1024,21 @@ lookup that meets no other request at the arbiter:
      - Downstream ARVALID, the TBU's address register loaded straight
        from the router register past the empty issue stage.
 
-A second probe adds two cycles, for 9. An owner that is free to issue
-but misses the address register in the cycle of its answer, behind an
-entry of the issue stage, a ready entry or an address handshake, waits
-one or two cycles while its channel holds AxREADY low, or longer only
-while the address register is full. Four ports that miss in the same
-cycle add up to three cycles of arbitration to the last of them. A
-second probe together with that arbitration reaches 12 cycles, two over
-the target, and is measured by the latency test. Queued fills add
-nothing, because lookups and second probes take the SRAM first.
+A second probe adds two cycles to this budget. Measured by
+``make test``, a hit alone takes 6 cycles (suite ``top_latency``), one
+under the budget, and 8 with a second probe (suite ``top_ports``). An
+owner that is free to issue but misses the address register in the
+cycle of its answer, behind an entry of the issue stage, a ready entry
+or an address handshake, waits one or two cycles while its channel
+holds AxREADY low, or longer only while the address register is full.
+Four ports that miss in the same cycle add up to three cycles of
+arbitration to the last of them, and four hits of one probe each take 6
+to 9 cycles (suite ``top_ports``). Four hits that need a second probe
+take up to 13 cycles and miss the target of ten (suite
+``top_ports_second_probe``, a known issue). The array serves one probe
+per cycle, so their first and second probes take up to eight reads in a
+row. Queued fills add nothing, because lookups and second probes take
+the SRAM first.
 
 Throughput
 ~~~~~~~~~~
