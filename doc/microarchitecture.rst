@@ -1013,22 +1013,21 @@ lookup that meets no other request at the arbiter:
    * - 1
      - Registered lookup, miss-buffer entry written.
    * - 2
-     - Request presented to the arbiter.
+     - Request presented to the arbiter and granted, context stage,
+       context cache compared.
    * - 3
-     - Grant, context stage, context cache compared.
-   * - 4
      - Predicted set index at the SRAMs.
-   * - 5
+   * - 4
      - SRAM data, tag compare, superpage compare.
-   * - 6
+   * - 5
      - Response in the router register.
-   * - 7
+   * - 6
      - Downstream ARVALID, the TBU's address register loaded straight
        from the router register past the empty issue stage.
 
 A second probe adds two cycles to this budget. Measured by
-``make test``, a hit alone takes 6 cycles (suite ``top_latency``), one
-under the budget, and 8 with a second probe (suite ``top_ports``). An
+``make test``, a hit alone takes 6 cycles (suite ``top_latency``) and 8
+with a second probe (suite ``top_ports``). An
 owner that is free to issue but misses the address register in the
 cycle of its answer, behind an entry of the issue stage, a ready entry
 or an address handshake, waits one or two cycles while its channel
