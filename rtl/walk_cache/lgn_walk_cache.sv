@@ -57,9 +57,11 @@ module lgn_walk_cache
   assign inval       = inval_in.data;
   assign inval_valid = inval_in.valid;
 
-  // the walk cache clears by VMID and ASID, whatever the address or device
+  // the walk cache clears by VMID alone
   logic unused_inval_fields;
-  assign unused_inval_fields = ^{inval.pid_valid, inval.did, inval.pid, inval.vpn};
+  assign unused_inval_fields = ^{
+    inval.asid_valid, inval.pid_valid, inval.asid, inval.did, inval.pid, inval.vpn
+  };
 
   logic [WC_ENTRIES-1:0] s1_valid;
   logic [WC_ENTRIES-1:0] s2_valid;
@@ -181,26 +183,22 @@ module lgn_walk_cache
   assign wc.result_valid = result_valid;
 
   // invalidation match
-  logic s1_scope;
-  logic s2_scope;
-  logic asid_scope;
+  // address and address-space invalidations clear their whole VMID in all three arrays, because a
+  // tag does not tell which tables and table pages its entry was read through
+  logic vmid_scope;
+  logic all_scope;
   logic [WC_ENTRIES-1:0] s1_clear;
   logic [WC_ENTRIES-1:0] s2_clear;
   logic [WC_ENTRIES-1:0] page_clear;
 
-  assign s1_scope   = inval.scope inside {INV_VA, INV_ASID, INV_VMID};
-  assign s2_scope   = inval.scope inside {INV_GPA, INV_VMID};
-  assign asid_scope = inval.scope == INV_ASID || (inval.scope == INV_VA && inval.asid_valid);
+  assign vmid_scope = inval_valid && inval.scope inside {INV_VA, INV_GPA, INV_ASID, INV_VMID};
+  assign all_scope  = inval_valid && inval.scope == INV_ALL;
 
   always_comb begin
     for (int i = 0; i < WC_ENTRIES; i++) begin
-      s1_clear[i] = inval_valid && (inval.scope == INV_ALL || (s1_scope &&
-          s1_array[i].vmid == inval.vmid && (inval.scope == INV_VMID || !asid_scope ||
-          s1_array[i].asid == inval.asid || s1_array[i].is_global)));
-      s2_clear[i] = inval_valid && (inval.scope == INV_ALL ||
-          (s2_scope && s2_array[i].vmid == inval.vmid));
-      page_clear[i] = inval_valid && (inval.scope == INV_ALL ||
-          (s2_scope && page_array[i].vmid == inval.vmid));
+      s1_clear[i]   = all_scope || (vmid_scope && s1_array[i].vmid == inval.vmid);
+      s2_clear[i]   = all_scope || (vmid_scope && s2_array[i].vmid == inval.vmid);
+      page_clear[i] = all_scope || (vmid_scope && page_array[i].vmid == inval.vmid);
     end
   end
 
