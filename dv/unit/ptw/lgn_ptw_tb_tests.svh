@@ -690,10 +690,17 @@ task automatic test_walk_cache_inval();
   invalidate(INV_CTX);
   one_walk(s1, vpn + 1);
   expect_reads("context invalidation kept the walk cache", 1);
+  invalidate(INV_VA, s1.vmid ^ 16'h8000, s1.asid, 1);
+  invalidate(INV_GPA, s1.vmid ^ 16'h8000);
+  invalidate(INV_ASID, s1.vmid ^ 16'h8000, s1.asid);
+  invalidate(INV_VMID, s1.vmid ^ 16'h8000);
+  clear_counts();
+  one_walk(s1, vpn + 2);
+  expect_reads("invalidations of another VMID kept the walk cache", 1);
   invalidate(INV_ASID, s1.vmid, s1.asid ^ 16'h1);
   clear_counts();
   one_walk(s1, vpn + 2);
-  expect_reads("other address space kept", 1);
+  expect_reads("after an invalidation of another address space of the VMID", 3);
 
   // move the level-0 table: only an invalidation of the address space shows it
   addr = s1_entry_addr(s1, vpn, 1);
@@ -707,6 +714,10 @@ task automatic test_walk_cache_inval();
   clear_counts();
   one_walk(s1, vpn + 3, 1);
   expect_reads("after an address invalidation", 3);
+  invalidate(INV_GPA, s1.vmid);
+  clear_counts();
+  one_walk(s1, vpn + 3);
+  expect_reads("stage 1 after a guest-address invalidation", 3);
   invalidate(INV_ALL);
   clear_counts();
   one_walk(s1, vpn + 3);
@@ -742,7 +753,11 @@ task automatic test_walk_cache_inval();
   invalidate(INV_ASID, s2.vmid, s2.asid);
   clear_counts();
   one_walk(s2, vpn + 1);
-  expect_reads("stage-1 invalidation kept stage 2", 1);
+  expect_reads("stage 2 after an address-space invalidation", 3);
+  invalidate(INV_VA, s2.vmid, s2.asid, 1);
+  clear_counts();
+  one_walk(s2, vpn + 1);
+  expect_reads("stage 2 after an address invalidation", 3);
   invalidate(INV_GPA, s2.vmid);
   clear_counts();
   one_walk(s2, vpn + 1);
@@ -774,6 +789,73 @@ task automatic test_walk_cache_inval();
   clear_counts();
   one_walk(nested, vpn + 1, 1);
   expect_reads("nested after a VMID invalidation", 11);
+  check_fills();
+endtask
+
+// a leaf table moved at stage 2, or replaced by a stage-1 non-leaf edit, is read at its new place
+// after an address, address-space or guest-address invalidation of its VMID
+task automatic test_walk_cache_moved_tables();
+  inval_scope_e scopes[3] = '{INV_VA, INV_ASID, INV_GPA};
+  foreach (scopes[s]) begin
+    for (int move_stage2 = 1; move_stage2 >= 0; move_stage2--) begin
+      ctx_t nested;
+      longint unsigned vpn;
+      longint unsigned table_gpa;
+      longint unsigned old_page;
+      longint unsigned new_page;
+      longint unsigned new_gpa;
+      longint unsigned new_data;
+      int moved_reads;
+      string name;
+
+      name = $sformatf(
+          "%s after %s",
+          move_stage2 ? "table moved at stage 2" : "stage-1 non-leaf edit",
+          scopes[s].name()
+      );
+      nested = new_ctx(MODE_NESTED, s % 2, move_stage2, 0);
+      vpn = (64'h20 + 2 * s + move_stage2) << 18;
+      map_page(nested, vpn, 0, 0);
+      map_page(nested, vpn + 64'h200, 0, 0);
+      one_walk(nested, vpn);
+      one_walk(nested, vpn + 64'h200);
+
+      // copy the leaf table to a new page, clear the old one and point the leaf at a new guest page
+      table_gpa = (memory.peek(s1_entry_addr(nested, vpn, 1)) >> 10) & PPN_FIELD;
+      old_page  = guest_to_system[{nested.vmid, table_gpa[43:0]}];
+      if (move_stage2) begin
+        new_page = alloc_pages(1, 1);
+        s2_map(nested, table_gpa, new_page, 0, LEAF_RW);
+        guest_to_system[{nested.vmid, table_gpa[43:0]}] = new_page;
+      end else begin
+        longint unsigned new_table;
+        new_table = alloc_table(nested, LEAF_RW);
+        new_page  = guest_to_system[{nested.vmid, new_table[43:0]}];
+        memory.poke(s1_entry_addr(nested, vpn, 1), (new_table << 10) | PTE_V);
+      end
+      for (int i = 0; i < 512; i++) begin
+        memory.poke(new_page * 4096 + i * 8, memory.peek(old_page * 4096 + i * 8));
+        memory.poke(old_page * 4096 + i * 8, 0);
+      end
+      new_gpa  = ((memory.peek(s1_entry_addr(nested, vpn, 0)) >> 10) & PPN_FIELD) + 64'h3f;
+      new_data = alloc_data(0);
+      s2_map(nested, new_gpa, new_data, 0, LEAF_RW | PTE_X);
+      s1_map(nested, vpn, new_gpa, 0, LEAF_RW | PTE_X);
+
+      invalidate(scopes[s], nested.vmid, nested.asid, scopes[s] == INV_VA);
+      clear_counts();
+      one_walk(nested, vpn);
+      moved_reads = walk_reads;
+      if (fresh_ok.size() == 0 || fresh_ok[fresh_ok.size()-1].entry.ppn != PPN_W'(new_data))
+        fail($sformatf("%s: no translation to the new page", name));
+
+      // nothing of the VMID was left, so the walk reads as much as after a VMID invalidation
+      invalidate(INV_VMID, nested.vmid);
+      clear_counts();
+      one_walk(nested, vpn);
+      expect_reads(name, moved_reads);
+    end
+  end
   check_fills();
 endtask
 
@@ -1207,6 +1289,7 @@ task automatic run_tests();
   test_stale();
   $display("stale done at %0d", cycle);
   test_walk_cache_inval();
+  test_walk_cache_moved_tables();
   $display("walk-cache invalidation done at %0d", cycle);
   test_walk_cache_replacement();
   test_walk_cache_table_page();

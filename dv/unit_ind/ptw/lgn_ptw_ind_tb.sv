@@ -1066,6 +1066,7 @@ module lgn_ptw_ind_tb;
     int unsigned reads;
     logic [43:0] table_page;
     logic [63:0] va = 64'h0000_0040_1234_5000;
+    inval_scope_e vmid_scopes[3] = '{INV_VA, INV_ASID, INV_GPA};
     // stage 1 only: second page under the same table needs one read
     s1_map(6, va, 0, 44'h77000, LEAF_RW);
     s1_map(6, va + 64'h1000, 0, 44'h77001, LEAF_RW);
@@ -1079,6 +1080,16 @@ module lgn_ptw_ind_tb;
     single("sv48 after invalidation", make_req(6, va + 64'h2000, 0, 0, 0, 0, 2), index, reads);
     if (reads != 4)
       fail($sformatf("walk after a VMID invalidation made %0d reads, 4 expected", reads));
+
+    // address, address-space and guest-address invalidations clear the whole VMID as well
+    s1_map(6, va + 64'h3000, 0, 44'h77003, LEAF_RW);
+    foreach (vmid_scopes[i]) begin
+      inval_queue.push_back(make_inval(vmid_scopes[i], ctxs[6].vmid));
+      single("sv48 after a VMID-wide invalidation", make_req(6, va + 64'h3000, 0, 0, 0, 0, 5),
+             index, reads);
+      if (reads != 4)
+        fail($sformatf("walk after %s made %0d reads, 4 expected", vmid_scopes[i].name(), reads));
+    end
 
     // a walk made stale half way fills no walk-cache entry
     s1_map(6, va + 64'h1000_0000, 0, 44'h77010, LEAF_RW);
