@@ -42,8 +42,8 @@ covers it.
      - data corruption
      - The context supplies an ASID (from the process-table entry, or
        from the device context without process IDs). TLB and stage-1
-       walk-cache tags, walk merging and address-space invalidation use
-       kind, VMID and ASID.
+       walk-cache tags, walk merging and the TLB's address-space
+       invalidation use kind, VMID and ASID.
      - ``top_inval`` ReviewCase1SharedGuestDevices
    * - DR2
      - A write holds a micro-TLB translation while it waits behind a
