@@ -243,7 +243,7 @@ class Scoreboard:
         allowed = (0,) if read.axi_id in WALK_IDS else (0, 1, 7)
         if read.length not in allowed:
             self.error(f"walker read ID {read.axi_id} at {read.address:#x} with ARLEN {read.length}")
-        key = (self.model.memory.version, self.model.dir_mode, self.model.ddt_base)
+        key = (self.model.memory.version, self.model.dir_mode, self.model.ddt_base, self.model.settled_order())
         if self.reachable_key != key:
             self.reachable = self.model.reachable_pages(pids=self.pids)
             self.reachable_key = key

@@ -203,7 +203,7 @@ class IommuModel:
         self.quiesced = False
         self.held_pages = {}
         self.held_contexts = {}
-        self.walked_vmids = set()
+        self.walked_vmids = {}
         self.page_requests = PageRequestUnit(self)
 
     @property
@@ -628,6 +628,20 @@ class IommuModel:
         return command.did == access.did and (not command.pid_valid or command.pid == access.pid)
 
     @staticmethod
+    def covers_walk_cache(command, vmid):
+        """Does an invalidation clear the walk-cache entries of vmid?"""
+        if command.opcode == Opcode.INVAL_ALL:
+            return True
+        scoped = (Opcode.INVAL_VA, Opcode.INVAL_GPA, Opcode.INVAL_ASID, Opcode.INVAL_VMID)
+        return command.opcode in scoped and command.vmid == vmid
+
+    def walk_cache_may_hold(self, vmid, epoch):
+        """May the walk cache still hold entries of vmid read at epoch, given completed SYNCs?"""
+        return not any(
+            inval.epoch > epoch and self.covers_walk_cache(inval.command, vmid) for inval in self.completed_invalidations()
+        )
+
+    @staticmethod
     def covers_entry(command, entry, address):
         """Does a TLB or walk-cache invalidation cover an entry that answered address?"""
         op = command.opcode
@@ -674,12 +688,6 @@ class IommuModel:
         def entry_legal(outcome, epoch):
             return not any(inval.epoch > epoch and self.covers_entry(inval.command, outcome, access.address) for inval in entry_invals)
 
-        def walk_cache_legal(vmid, epoch):
-            return not any(
-                inval.epoch > epoch and (inval.command.opcode == Opcode.INVAL_ALL or inval.command.vmid == vmid)
-                for inval in entry_invals
-            )
-
         answers = {}
 
         def add(outcome):
@@ -695,7 +703,7 @@ class IommuModel:
             if not isinstance(context, Context) or context.kind is None:
                 continue
             for epoch in range(self.floor_epoch, now):
-                if walk_cache_legal(context.vmid, epoch):
+                if self.walk_cache_may_hold(context.vmid, epoch):
                     add(self.translate_with(access, context, now, cached_epoch=epoch))
                 outcome = self.translate_with(access, context, epoch)
                 if not outcome.fault and entry_legal(outcome, epoch):
@@ -858,7 +866,7 @@ class IommuModel:
             self.held_contexts.setdefault((access.did, access.pid), False)
             context = self.read_context(access.did, access.pid)
             if isinstance(context, Context) and context.kind is not None:
-                self.walked_vmids.add(context.vmid)
+                self.walked_vmids[context.vmid] = self.order
         return self.settled_order()
 
     def translation_used(self, access, outcome=None, stamp=None, certain=True):
@@ -879,7 +887,7 @@ class IommuModel:
             self.held_contexts[context_key] = context_sure or bool(self.held_contexts.get(context_key))
         if outcome.fault or outcome.kind is None:
             return
-        self.walked_vmids.add(outcome.vmid)
+        self.walked_vmids[outcome.vmid] = self.order
         certain = certain and not any(self.covers_entry(command, outcome, access.address) for command in unsettled)
         key = (access.did, access.pid, access.address >> PAGE_SHIFT)
         held = self.held_pages.get(key)
@@ -914,9 +922,18 @@ class IommuModel:
         self.pins = []
         self.held_pages = {}
         self.held_contexts = {}
-        self.walked_vmids = set()
+        self.walked_vmids = {}
         self.port_counters.invalidate()
         self.floor_epoch = self.seal()
+
+    def walked_since_clear(self, vmid):
+        """Whether a walk of vmid may have filled the walk cache since a settled invalidation last cleared it."""
+        if vmid not in self.walked_vmids:
+            return False
+        last = self.walked_vmids[vmid]
+        return not any(
+            last < inval.order and self.covers_walk_cache(inval.command, vmid) for inval in self.completed_invalidations()
+        )
 
     def expected_reads(self, access):
         """Page-table and directory reads of an access made alone, as ((low, high), (low, high)).
@@ -946,7 +963,7 @@ class IommuModel:
             directory_reads = (0, directory)
         if outcome.kind is None:
             return (0, 0), directory_reads
-        walk = (1, tables) if outcome.vmid in self.walked_vmids else (tables, tables)
+        walk = (1, tables) if self.walked_since_clear(outcome.vmid) else (tables, tables)
         pin = self.pin_of(access, outcome)
         held = self.held_pages.get((access.did, access.pid, access.address >> PAGE_SHIFT))
         if pin is not None:
@@ -1123,7 +1140,11 @@ class IommuModel:
         return leaf.address
 
     def reachable_pages(self, pids=(0,)):
-        """Pages the walker may read: directory, contexts, process and page tables, command ring."""
+        """Pages the walker may read: directory, contexts, process and page tables, command ring.
+
+        Tables of an older epoch stay reachable while the walk cache may
+        still hold that epoch's entries of the context's VMID.
+        """
         pages = set()
         if self.registers[Reg.CQ_CTRL] & 1:
             base = self.queue_base(Reg.CQ_BASE_LO, Reg.CQ_BASE_HI)
@@ -1132,7 +1153,8 @@ class IommuModel:
             return pages
         root = self.ddt_base
         pages |= {root >> PAGE_SHIFT, (root >> PAGE_SHIFT) + 1}
-        for epoch in range(self.memory.epoch + 1):
+        now = self.memory.epoch
+        for epoch in range(now + 1):
             for high in range(1024):
                 try:
                     l1 = self.memory.read64(root + 8 * high, epoch)
@@ -1158,5 +1180,7 @@ class IommuModel:
                     for pid in pids:
                         context = self.read_context(did, pid, epoch)
                         if isinstance(context, Context) and context.kind is not None:
-                            pages |= self.table_pages(context, epoch)
+                            # a context that the context cache still holds walks the current tables once the walk cache is cleared
+                            tables = epoch if self.walk_cache_may_hold(context.vmid, epoch) else now
+                            pages |= self.table_pages(context, tables)
         return pages
