@@ -3,7 +3,7 @@ from cocotb.triggers import ClockCycles
 from env import TopTest
 from images import KIB4, MIB2, READ_WRITE
 
-from lgn_model.formats import PTE_A, PTE_D, PTE_R, PTE_U, PTE_W, Access, Opcode, PinStatus, Reg
+from lgn_model.formats import PTE_A, PTE_D, PTE_R, PTE_U, PTE_W, Access, PinStatus, Reg
 from scoreboard import WALK_IDS
 
 DID = 0x0066

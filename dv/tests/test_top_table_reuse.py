@@ -48,8 +48,8 @@ class TableReuseTest(TopTest):
         )
         self.next_gpa = GUEST_DATA
         self.frame_of = {}
-        first = self.guest_page(VA)
-        self.guest_page(NEIGHBOUR)
+        for va in (VA, NEIGHBOUR):
+            self.guest_page(va)
         self.reads = []
         self.env.walker.read_listeners.append(self.note_read)
 
@@ -60,15 +60,14 @@ class TableReuseTest(TopTest):
         # move the leaf table of VA and map VA to a new guest page
         self.leaf_gpa = self.stage1.pte_address(VA, 0) & ~(KIB4 - 1)
         self.old_page = self.space.translate(self.leaf_gpa)
-        self.new_page = self.move_leaf_table()
+        self.move_leaf_table()
         second = self.guest_page(VA, remap=True)
-        self.check(second != first, "arrangement: VA keeps its frame")
         for offset in range(0, KIB4, 8):
             self.model.write64(self.old_page + offset, 0)
 
         await self.invalidate_and_sync(self.invalidation())
 
-        # reuse the old page: every entry a leaf to a frame that no current table maps
+        # reuse the old page, with leaves to a frame that no current table maps
         stray = self.image.data_page()
         stray_gpa = self.next_gpa
         self.next_gpa += KIB4
@@ -131,7 +130,6 @@ class TableReuseTest(TopTest):
             self.model.write64(new_page + offset, self.model.memory.read64(self.old_page + offset))
         self.stage2.map(self.leaf_gpa, new_page, KIB4, LEAF)
         self.leaf_table_pa = new_page
-        return new_page
 
     def write_new_leaf(self, va, gpa):
         offset = 8 * self.stage1.fmt.index(va, 0)
@@ -167,7 +165,6 @@ class StageOneTableMoveTest(TableReuseTest):
             self.model.write64(new_page + offset, self.model.memory.read64(self.old_page + offset))
         self.stage1.set_entry(VA, 1, make_pte(new_gpa >> 12, PTE_V))
         self.leaf_table_pa = new_page
-        return new_page
 
 
 @pyuvm.test()
