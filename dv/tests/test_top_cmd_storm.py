@@ -125,6 +125,7 @@ class PortRequestsUnderCommandStorm(TopTest):
         start = self.cycle
         syncs = len(self.scoreboard.msi_seen)
         await self.storm()
+        await self.ring_room(1)
         await self.submit(Command(Opcode.SYNC, msi=True, msi_data=0x5A00_0000, msi_address=MSI_BASE + 0x80))
         await self.wait_sync(syncs + 1)
         storm_cycles = self.cycle - start
@@ -167,15 +168,20 @@ class PortRequestsUnderCommandStorm(TopTest):
             return Command(Opcode.INVAL_VA, vmid=0x300 + index % 64, address=rng.choice(self.kept))
         return Command(Opcode.INVAL_VA, vmid=STREAM_VMID, asid=STREAM_ASID, asid_valid=True, address=rng.choice(self.churned))
 
-    async def storm(self):
+    async def ring_room(self, needed):
+        """Waits until the ring has at least this many free entries, and returns their count."""
         entries = 1 << RING_LOG2
-        index = 0
-        while index < STORM_COMMANDS:
+        while True:
             head = await self.read_reg(Reg.CQ_HEAD)
             free = (head - self.ring.tail - 1) % entries
-            if free < REFILL and index:
-                await ClockCycles(self.dut.clk_i, 20)
-                continue
+            if free >= needed:
+                return free
+            await ClockCycles(self.dut.clk_i, 20)
+
+    async def storm(self):
+        index = 0
+        while index < STORM_COMMANDS:
+            free = await self.ring_room(REFILL if index else 0)
             count = min(free, STORM_COMMANDS - index)
             await self.submit(*[self.storm_command(index + offset) for offset in range(count)])
             index += count
