@@ -177,7 +177,8 @@ class TopTest(uvm_test):
         dut.qreqn_i.value = 1
         for port in self.manual_ports:
             self.idle_port(port)
-        cocotb.start_soon(Clock(dut.clk_i, CLOCK_PS, unit="ps").start())
+        self.clock = Clock(dut.clk_i, CLOCK_PS, unit="ps")
+        self.clock.start()
         self.env.start()
         await ClockCycles(dut.clk_i, 4)
         dut.rst_ni.value = 1
