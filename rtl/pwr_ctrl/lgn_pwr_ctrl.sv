@@ -141,7 +141,9 @@ module lgn_pwr_ctrl
       flush_req_o <= (state_next == Q_FLUSH);
       qacceptn_o <= (state_next != Q_STOPPED);
       qdeny_o <= (state_next == Q_DENIED);
-      busy_q <= (clk_en_o != '0) || cmdq_pending_i;
+      // Leave the enables out as the state goes to stopped. Their IDLE_HYST, start-up and flush
+      // counts still run at the accept and would hold QACTIVE high with the clock stopped.
+      busy_q <= ((clk_en_o != '0) && (state_next != Q_STOPPED)) || cmdq_pending_i;
     end
   end
 

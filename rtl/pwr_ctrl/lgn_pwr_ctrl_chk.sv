@@ -15,6 +15,7 @@ module lgn_pwr_ctrl_chk
     input logic                 drained,
     input logic [NUM_PORTS-1:0] tbu_stalled_i,
     input logic [NUM_PORTS-1:0] upstream_addr_valid_i,
+    input logic                 apb_select_i,
     input logic                 cmdq_pending_i,
     input logic                 prq_pending_i,
     input logic                 prq_valid_i,
@@ -112,6 +113,25 @@ module lgn_pwr_ctrl_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    state == STATE_DRAIN && (prq_valid_i || prq_pending_i) |=> state == STATE_DENIED);
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o && prq_valid_i |-> qactive_o);
+
+  // while stopped, QACTIVE is the OR of the wake inputs and the pending command flag of the last
+  // edge, so no enable count is left holding it high
+  logic pending_q;
+  logic stopped_wake;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= cmdq_pending_i;
+    end
+  end
+
+  assign stopped_wake = (|upstream_addr_valid_i) || prq_valid_i || apb_select_i || pending_q;
+
+  a_qactive_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o |-> qactive_o == stopped_wake)
+  else $error("qactive_o is %0b while stopped, its wake terms are %0b", qactive_o, stopped_wake);
 
   // quiesce seen while a page-table or directory walk and a command are in progress, and each
   // reason to deny
