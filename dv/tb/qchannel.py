@@ -144,5 +144,7 @@ class QChannel:
         address_valid = any(
             int(getattr(dut, f"s{port}_axi_{channel}valid").value) for port in range(4) for channel in ("ar", "aw")
         )
+        if self.test.env.page_channels:
+            address_valid = address_valid or any(int(getattr(dut, f"s{port}_prq_valid").value) for port in range(4))
         expected = self.model.qactive_when_idle(address_valid, bool(int(dut.apb_psel.value)))
         self.test.check(int(dut.qactive_o.value) == expected, f"qactive_o {int(dut.qactive_o.value)}, expected {int(expected)} {text}")
