@@ -260,6 +260,11 @@ class WakeWhileStopped(QactiveTest):
         head = self.ring.tail
         await self.submit(Command(Opcode.INVAL_VMID, vmid=9))
         self.check(self.model.qactive_when_idle(), "the model has no command waiting after the CQ_TAIL write")
+
+        # the busy flag is a register, so it shows the waiting command one cycle after the write
+        await RisingEdge(self.dut.clk_i)
+        await ReadOnly()
+        self.logger.info("qactive_o %d in the first cycle after the CQ_TAIL write", int(self.dut.qactive_o.value))
         await self.watch_running(self.hysteresis + 20, name)
         await FallingEdge(self.dut.clk_i)
         self.clock.stop()
