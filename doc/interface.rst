@@ -2672,15 +2672,15 @@ TLB arrays, whose contents are not used again. The block runs again
 once ``qacceptn_o`` has risen.
 
 ``qactive_o`` is the OR of the ARVALID, AWVALID and ``prq_valid``
-inputs of the four upstream ports, ``apb_psel`` and a registered busy
-flag. The busy flag
-is set when any unit clock enable is on, or when the command queue is
-enabled without error and CQ_HEAD differs from CQ_TAIL. The enables are
-left out of the flag at the edge at which the block enters the stopped
-state and at each edge at which it stays there. With none of the inputs
-above high and no command waiting, ``qactive_o`` is therefore low when
-``qacceptn_o`` falls and stays low while stopped, in both quiesce modes
-and with any IDLE_HYST. ``qactive_o``
+inputs of the four upstream ports, ``apb_psel``, a command-waiting flag
+and a registered busy flag. The command-waiting flag is 1 while the
+command queue is enabled and CQ_HEAD differs from CQ_TAIL, from the
+cycle after the access cycle of the CQ_TAIL write. The busy flag is set
+when any unit clock enable is on, and is cleared at the edge at which
+the block enters the stopped state and at each edge at which it stays
+there. With none of the inputs above high and no command waiting,
+``qactive_o`` is therefore low when ``qacceptn_o`` falls and stays low
+while stopped, in both quiesce modes and with any IDLE_HYST. ``qactive_o``
 is combinational from these inputs so that it can wake a block whose
 clock is stopped. It is one of the exceptions to the rule that every
 output comes from a flop. Another is the physical page (bits 47:12)

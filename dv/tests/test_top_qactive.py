@@ -258,13 +258,25 @@ class WakeWhileStopped(QactiveTest):
         name = "CQ_TAIL write while stopped"
         await self.quiesced(name)
         head = self.ring.tail
+        samples = []
+
+        async def watch_write():
+            while True:
+                await RisingEdge(self.dut.clk_i)
+                await ReadOnly()
+                samples.append((int(self.dut.apb_psel.value), int(self.dut.qactive_o.value)))
+
+        watcher = cocotb.start_soon(watch_write())
         await self.submit(Command(Opcode.INVAL_VMID, vmid=9))
         self.check(self.model.qactive_when_idle(), "the model has no command waiting after the CQ_TAIL write")
+        await ClockCycles(self.dut.clk_i, 4)
+        watcher.cancel()
 
-        # the busy flag is a register, so it shows the waiting command one cycle after the write
-        await RisingEdge(self.dut.clk_i)
-        await ReadOnly()
-        self.logger.info("qactive_o %d in the first cycle after the CQ_TAIL write", int(self.dut.qactive_o.value))
+        # from the first cycle after the write's access, a clock stopped by QACTIVE low would miss the command
+        first_select = next((index for index, (select, _) in enumerate(samples) if select), None)
+        after = [active for select, active in samples[first_select or 0:] if not select]
+        self.check(first_select is not None and after and all(after),
+                   f"qactive_o after the CQ_TAIL write while stopped, (psel, qactive_o) per cycle: {samples}")
         await self.watch_running(self.hysteresis + 20, name)
         await FallingEdge(self.dut.clk_i)
         self.clock.stop()

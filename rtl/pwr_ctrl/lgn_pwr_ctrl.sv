@@ -143,15 +143,18 @@ module lgn_pwr_ctrl
       qdeny_o <= (state_next == Q_DENIED);
       // Leave the enables out as the state goes to stopped. Their IDLE_HYST, start-up and flush
       // counts still run at the accept and would hold QACTIVE high with the clock stopped.
-      busy_q <= ((clk_en_o != '0) && (state_next != Q_STOPPED)) || cmdq_pending_i;
+      busy_q <= (clk_en_o != '0) && (state_next != Q_STOPPED);
     end
   end
 
-  assign tbu_hold_o  = (state == Q_DRAIN) || (state == Q_FLUSH) || (state == Q_STOPPED);
+  assign tbu_hold_o = (state == Q_DRAIN) || (state == Q_FLUSH) || (state == Q_STOPPED);
   assign cmdq_hold_o = tbu_hold_o;
-  assign quiesced_o  = (state == Q_STOPPED);
+  assign quiesced_o = (state == Q_STOPPED);
 
-  // the one output that is not registered: it must wake a block whose clock is stopped
-  assign qactive_o   = (|upstream_addr_valid_i) | prq_valid_i | apb_select_i | busy_q;
+  // QACTIVE is not registered, because it must wake a block whose clock is stopped. The pending
+  // flag is taken as it is, not through busy_q, so that a CQ_TAIL write while stopped raises it in
+  // the cycle after its access, before a controller could stop the clock again.
+  assign qactive_o = (|upstream_addr_valid_i) | prq_valid_i | apb_select_i | cmdq_pending_i |
+      busy_q;
 
 endmodule

@@ -114,20 +114,11 @@ module lgn_pwr_ctrl_chk
                    state == STATE_DRAIN && (prq_valid_i || prq_pending_i) |=> state == STATE_DENIED);
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o && prq_valid_i |-> qactive_o);
 
-  // while stopped, QACTIVE is the OR of the wake inputs and the pending command flag of the last
-  // edge, so no enable count is left holding it high
-  logic pending_q;
+  // while stopped, QACTIVE is the OR of the wake inputs and the pending command flag, so no enable
+  // count is left holding it high
   logic stopped_wake;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      pending_q <= 1'b0;
-    end else begin
-      pending_q <= cmdq_pending_i;
-    end
-  end
-
-  assign stopped_wake = (|upstream_addr_valid_i) || prq_valid_i || apb_select_i || pending_q;
+  assign stopped_wake = (|upstream_addr_valid_i) || prq_valid_i || apb_select_i || cmdq_pending_i;
 
   a_qactive_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiesced_o |-> qactive_o == stopped_wake)
