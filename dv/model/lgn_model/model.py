@@ -1052,7 +1052,7 @@ class IommuModel:
     def qactive_when_idle(self, address_valid=False, psel=False):
         """qactive_o once every unit enable is off: the inputs and commands waiting in the enabled ring."""
         waiting = self.registers[Reg.CQ_HEAD] != self.registers[Reg.CQ_TAIL] & (self.cq_entries - 1)
-        ring = bool(self.registers[Reg.CQ_CTRL] & 1) and not self.cq_error and waiting
+        ring = bool(self.registers[Reg.CQ_CTRL] & 1) and waiting
         return address_valid or psel or ring
 
     # faults

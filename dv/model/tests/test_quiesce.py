@@ -137,6 +137,15 @@ def test_commands_posted_while_stopped_run_after_the_exit(warm):
     assert model.qactive_when_idle(psel=True) and model.qactive_when_idle(address_valid=True)
 
 
+def test_a_halted_ring_with_commands_left_still_wakes_the_block(warm):
+    model, _, ring, _ = warm
+    ring.push([0x0000_0000_0000_0106, 0])
+    model.write_register(Reg.CQ_TAIL, ring.tail)
+    assert model.cq_error
+    assert model.read_register(Reg.CQ_HEAD)[0] != ring.tail
+    assert model.qactive_when_idle()
+
+
 def test_reset_leaves_the_stopped_state(warm):
     model, _, _, _ = warm
     model.quiesce_accepted()
