@@ -13,7 +13,9 @@ feature of the later work, and it is reported as version 1.1 in the
 VERSION register (major 1, minor 1). A micro-TLB hit adds one cycle also
 behind a table entry staged for issue, a PIN is pinned as its fill is
 written, and a write's fill replaces a clean TLB entry of its page. The
-design meets 2.6 ns in four full-design `make synth` runs.
+design meets 2.6 ns in four full-design `make synth` runs. One latency
+target is missed: four ports whose main-TLB hits each need a second probe
+in the same cycle take up to 13 cycles against 10 (see Known issues).
 
 ```
  s0..s3 AXI4 (128b, AxUSER = PID:DID) ──► TBU x4 ──────────────────► m0..m3 AXI4 (48b PA)
@@ -119,7 +121,9 @@ limits of the customer's requirements.
 | Added latency of a micro-TLB hit that is free to issue, on AR in the cycle after its channel chose a table entry, and in every cycle of a stream of read hits past a staged read | 1 cycle | 1 cycle | `make test` (`top_latency` HitAfterTableChoice, `top_issue_stage` ReadHitsPastStagedRead) |
 | Added latency of a main-TLB hit, no other traffic | 6 cycles | 10 cycles | `make test` (`top_latency`) |
 | Added latency of a main-TLB hit whose answer meets a table choice of its channel or an address handshake on it, or whose request meets a queued prefetch | 8, 7 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, `top_issue_stage` AnswerInHandshakeCycle, `top_latency` MissAfterPrefetch) |
-| Added latency of a main-TLB hit, four ports missing together | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
+| Added latency of a main-TLB hit that needs a second probe, no other traffic | 8 cycles | 10 cycles | `make test` (`top_ports`) |
+| Added latency of a main-TLB hit, four ports missing together, one probe each (4 KiB pages on AR, and 2 MiB pages with the predictor on 2 MiB on AR and AW) | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
+| Added latency of a main-TLB hit, four ports missing together, each hit needing a second probe, AR and AW | missed: 13, 8, 9 and 12 cycles on ports 0 to 3 (4 KiB pages, predictor on 2 MiB), and 11, 8, 9 and 12 (2 MiB pages, predictor on 4 KiB) | 10 cycles | `make test` (`top_ports_second_probe`, a known issue) |
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
@@ -140,10 +144,17 @@ is the same traffic with the contexts in bypass.
 ## Known issues
 
 One list holds every failing or unrun check, missed target, known weakness
-and feature not yet built, a line and a reason each. No test fails or is
-marked as a known issue, no target of the requirements is missed, and no
-data corruption or hang is known. The hang of a PRGR written too far behind
-its SYNC is a rule for software that the specification states.
+and feature not yet built, a line and a reason each. One suite,
+`top_ports_second_probe`, fails and is marked as a known issue, because it
+measures the missed target below. No data corruption or hang is known. The
+hang of a PRGR written too far behind its SYNC is a rule for software that
+the specification states.
+
+Missed targets
+
+| Item | Reason |
+| --- | --- |
+| Four ports whose main-TLB hits arrive in one cycle and each need a second probe take up to 13 cycles against the requirement's 10 (`make test`, `top_ports_second_probe`, known issue) | the set-associative array is one single-port array that serves one probe a cycle, so the four requests take up to eight reads in a row. With the first read three cycles after the handshakes, the eighth answer reaches its port no earlier than cycle 13, and a faster arbiter or router order cannot shorten that. Meeting the target would take a second read port or a probe of both sizes at once, which the macros and the activity target rule out, so no RTL change is planned. A hit alone with a second probe takes 8 cycles, and four hits of one probe each take 6 to 9 |
 
 Limits by design, stated by the specification or the microarchitecture
 
