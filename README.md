@@ -132,8 +132,8 @@ limits of the customer's requirements.
 | RTL line and branch coverage | 99.7% of lines (4,075 of 4,089), 99.3% of branches (1,190 of 1,198), all 43 cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 61 tasks of 15 harnesses pass, 56 unbounded proofs and 5 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). No row was drawn on this landing's new lines, and the rows whose lines moved follow them | all but two waived | `make mutants` |
-| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3) give 618,259 to 621,388 cells, an area of 99,463 to 99,674 um2 and worst setup slacks of 19.6, 51.0, 126.0 and 43.4 ps, with no failing endpoint | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 242.9 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 34,016 and 35,062 cells). The seven units whose sources changed in this landing (TBU, main TLB, command queue, walker, request arbiter, page-request unit and power controller) were laid out on the final RTL, and the other five keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3) give 617,182 to 619,029 cells, an area of 99,412 to 99,497 um2 and worst setup slacks of 20.5, 171.3, 81.4 and 148.6 ps, with no failing endpoint | no negative slack | `make synth` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 220.7 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,823 and 35,062 cells). The three units whose sources changed in this landing (walk cache, main TLB and power controller) were laid out on the final RTL, and the other nine keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 27 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
