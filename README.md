@@ -187,7 +187,7 @@ Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For this landing `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, both on the final RTL. `make pnr` ran for the seven units whose sources changed (results above and in `syn/README.rst`). `make model` ran once, and each variant of the pipeline model ran on its own (`doc/protocol_model.rst`); `make model-variants` was not run as one target |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For this landing `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, both on the final RTL. `make pnr` ran for the three units whose sources changed (results above and in `syn/README.rst`). `make model` and `make model-variants` were not run, because neither protocol model covers what changed (the walk cache's invalidation scope, the replace hint of the main TLB and the quiesce busy flag); their figures below are from earlier landings |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | The pipeline model's alternatives run cut down, with one address invalidation and no PIN, and `FORCE_ONLY_WHEN_FULL` also without lookups of the second page. `CLEAR_BEATS_FILL` ran clean in 1,356,586 states (267 s under heavy load) and `FORCE_ONLY_WHEN_FULL` in 765,657 states (225 s), each reaching the model's four cover points (`make model-variants`) | without PINs the fill hold and the PIN clash of the alternatives are checked only at the design's forced level. A copy of `FORCE_ONLY_WHEN_FULL` that kept the PINs ran clean but took 917 s of CPU |
 | The pipeline model itself took 474 s in `make model` at a load of 7 to 13, past five minutes, and its variants `HOLD_READ_DATA` and `NO_PIN_ENTRY` took 472 and 302 s | it took 264 s on an idle machine before the page-request interface; its state count (4,594,631) did not change, and it was not cut further |
