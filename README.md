@@ -83,10 +83,9 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
 a clean clone of the final RTL of this landing, on eight cores shared with
-synthesis and layout runs, it ran in 34 minutes, of which `make formal` took
-6 and `make coverage` 18. All 410 tests passed and none is a known issue.
-That run stopped at `make mutants` on one row whose line had moved (m11),
-which was then moved to its line and killed with the other rows.
+a gate-level run, it ran in 33 minutes, of which `make formal` took 5 and
+`make coverage` 11. Of its 466 tests 462 passed, and the 4 of
+`top_ports_second_probe` failed as a listed known issue.
 
 | Target | What it does |
 | --- | --- |
@@ -134,7 +133,7 @@ limits of the customer's requirements.
 | Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). No row was drawn on this landing's new lines, and the rows whose lines moved follow them | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3) give 617,182 to 619,029 cells, an area of 99,412 to 99,497 um2 and worst setup slacks of 20.5, 171.3, 81.4 and 148.6 ps, with no failing endpoint | no negative slack | `make synth` |
 | Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 220.7 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,823 and 35,062 cells). The three units whose sources changed in this landing (walk cache, main TLB and power controller) were laid out on the final RTL, and the other nine keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
-| Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 27 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
+| Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 16 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
 stricter than the requirement's per-unit figure. Throughput is measured
