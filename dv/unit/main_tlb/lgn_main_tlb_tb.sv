@@ -2077,6 +2077,12 @@ module lgn_main_tlb_tb #(
     return count;
   endfunction
 
+  function automatic void clear_reports();
+    pin_reports[PIN_FILL_PINNED] = 0;
+    pin_reports[PIN_FILL_LIMIT] = 0;
+    pin_reports[PIN_FILL_DROPPED] = 0;
+  endfunction
+
   task automatic expect_reports(input int pinned, input int limit, input int dropped,
                                 input string what);
     if (pin_reports[PIN_FILL_PINNED] != pinned || pin_reports[PIN_FILL_LIMIT] != limit ||
@@ -2091,9 +2097,7 @@ module lgn_main_tlb_tb #(
     tlb_entry_t e;
     int set;
     int dropped_rounds;
-    pin_reports[PIN_FILL_PINNED] = 0;
-    pin_reports[PIN_FILL_LIMIT] = 0;
-    pin_reports[PIN_FILL_DROPPED] = 0;
+    clear_reports();
 
     // a PIN that misses is pinned by its own fill, and a fill of the same set in the next cycle
     // takes another way
@@ -2241,9 +2245,7 @@ module lgn_main_tlb_tb #(
     // a PIN write over a pinned clean copy completes from its fill without a second pin
     inval(inval_of(INV_ALL, 0));
     wait_idle();
-    pin_reports[PIN_FILL_PINNED] = 0;
-    pin_reports[PIN_FILL_LIMIT] = 0;
-    pin_reports[PIN_FILL_DROPPED] = 0;
+    clear_reports();
     lookup(0, page, EXPECT_MISS);
     wait_idle();
     lookup(0, page, EXPECT_HIT, 1, acc(), 1);
@@ -2315,9 +2317,7 @@ module lgn_main_tlb_tb #(
     // way last, and the PIN write's fill takes the pinned way without a second pin
     inval(inval_of(INV_ALL, 0));
     wait_idle();
-    pin_reports[PIN_FILL_PINNED] = 0;
-    pin_reports[PIN_FILL_LIMIT] = 0;
-    pin_reports[PIN_FILL_DROPPED] = 0;
+    clear_reports();
     lookup(0, page, EXPECT_MISS);
     wait_idle();
     lookup(0, page, EXPECT_HIT, 1, acc(), 1);
