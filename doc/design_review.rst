@@ -214,9 +214,10 @@ covers it.
        flop, so a new upstream address or a CQ_TAIL write never raises
        it and the block is never woken.
      - hang
-     - QACTIVE is the combinational OR of the upstream ARVALID and
-       AWVALID inputs, ``apb_psel`` and a registered busy flag, a stated
-       exception to the rule that outputs come from flops.
+     - QACTIVE is the combinational OR of the upstream ARVALID, AWVALID
+       and ``prq_valid`` inputs, ``apb_psel``, the command queue's
+       pending flag and a registered busy flag, a stated exception to
+       the rule that outputs come from flops.
      - ``top_power`` QuiesceWithWalksAndSync (QACTIVE while stopped),
        ``top_quiesce`` QactiveWhileStopped (CQ_TAIL write while stopped)
    * - DR18

@@ -989,9 +989,9 @@ the drain, or commands left in an enabled queue deny the request. A
 page request presented during the drain, or a request or response
 waiting in a page-request buffer, also denies it, because the device
 may owe a bound write that the drain waits for. ``qactive_o`` is an OR
-of the upstream address valids, the page-request valids, ``apb_psel``
-and a registered busy flag, so it can wake a block whose clock has been
-stopped.
+of the upstream address valids, the page-request valids, ``apb_psel``,
+the command queue's pending flag and a registered busy flag, so it can
+wake a block whose clock has been stopped.
 
 Budgets
 -------
@@ -1082,7 +1082,8 @@ Every top-level output comes from a flop except the following, which
 are timed against the input and output delays of the constraints:
 
 * ``qactive_o``, an OR of the upstream address and page-request
-  valids, ``apb_psel`` and the registered busy flag,
+  valids, ``apb_psel``, the command queue's pending flag and the
+  registered busy flag,
 * the physical page of a downstream address in the first cycle of a
   micro-TLB hit, which passes the micro-TLB's read multiplexer after the
   registered entry index,
