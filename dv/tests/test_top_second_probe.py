@@ -1,5 +1,9 @@
 import pyuvm
+from images import MIB2
 from test_top_ports import PredictorTest, large_pages, small_pages
+
+# 4 KiB set index apart from the 2 MiB set index
+LARGE_PAGE_OFFSET = MIB2 // 2
 
 
 @pyuvm.test()
@@ -8,7 +12,8 @@ class LargePagesReads(PredictorTest):
 
     async def body(self):
         await self.prepare(predict_large=False)
-        await self.four_ports("ar", large_pages(0), True, "four ports, AR, 2 MiB pages, predictor on 4 KiB")
+        pages = [page + LARGE_PAGE_OFFSET for page in large_pages(0)]
+        await self.four_ports("ar", pages, True, "four ports, AR, 2 MiB pages, predictor on 4 KiB")
 
 
 @pyuvm.test()
@@ -17,7 +22,8 @@ class LargePagesWrites(PredictorTest):
 
     async def body(self):
         await self.prepare(predict_large=False)
-        await self.four_ports("aw", large_pages(0), True, "four ports, AW, 2 MiB pages, predictor on 4 KiB")
+        pages = [page + LARGE_PAGE_OFFSET for page in large_pages(0)]
+        await self.four_ports("aw", pages, True, "four ports, AW, 2 MiB pages, predictor on 4 KiB")
 
 
 @pyuvm.test()
