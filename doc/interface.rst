@@ -3000,7 +3000,6 @@ them. Four hits of one probe each add 6 to 9 cycles, measured on AR for
 2 MiB (suite ``top_ports``). Four hits that need a second probe miss the
 target of ten cycles, because the set-associative array serves one
 probe per cycle and the four requests take up to eight reads in a row.
-On AR and on AW alike, 2 MiB pages with the predictor on 4 KiB add 11,
-8, 9 and 12 cycles on ports 0 to 3, and 4 KiB pages with the predictor
-on 2 MiB add 13, 8, 9 and 12 (suite ``top_ports_second_probe``, a known
-issue).
+On AR and on AW alike, 2 MiB pages with the predictor on 4 KiB and 4 KiB
+pages with the predictor on 2 MiB add 13, 8, 9 and 12 cycles on ports 0
+to 3 (suite ``top_ports_second_probe``, a known issue).

@@ -122,7 +122,7 @@ limits of the customer's requirements.
 | Added latency of a main-TLB hit whose answer meets a table choice of its channel or an address handshake on it, or whose request meets a queued prefetch | 8, 7 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, `top_issue_stage` AnswerInHandshakeCycle, `top_latency` MissAfterPrefetch) |
 | Added latency of a main-TLB hit that needs a second probe, no other traffic | 8 cycles | 10 cycles | `make test` (`top_ports`) |
 | Added latency of a main-TLB hit, four ports missing together, one probe each (4 KiB pages on AR, and 2 MiB pages with the predictor on 2 MiB on AR and AW) | 6 to 9 cycles | 10 cycles | `make test` (`top_ports`) |
-| Added latency of a main-TLB hit, four ports missing together, each hit needing a second probe, AR and AW | missed: 13, 8, 9 and 12 cycles on ports 0 to 3 (4 KiB pages, predictor on 2 MiB), and 11, 8, 9 and 12 (2 MiB pages, predictor on 4 KiB) | 10 cycles | `make test` (`top_ports_second_probe`, a known issue) |
+| Added latency of a main-TLB hit, four ports missing together, each hit needing a second probe, AR and AW | missed: 13, 8, 9 and 12 cycles on ports 0 to 3, for 4 KiB pages with the predictor on 2 MiB and for 2 MiB pages with it on 4 KiB | 10 cycles | `make test` (`top_ports_second_probe`, a known issue) |
 | Downstream address issue against the untranslated rate, four ports streaming, Sv39 and nested Sv48x4, reads and writes | 100% | at least 95% | `make test` (`top_perf`) |
 | Walker reads per main-TLB miss, nested Sv48x4 with page locality | 2.68 | at most 3 | `make test` (`top_perf`) |
 | Reads of one walk, nested Sv48x4 write on tables whose leaves all lack A and D, cold walk cache | 24 reads and 7 AtomicCompares | at most 24 reads | `make test` (`top_ad`) |
