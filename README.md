@@ -116,7 +116,7 @@ limits of the customer's requirements.
 
 | Figure | Measured | Limit | Make target (suite) |
 | --- | --- | --- | --- |
-| Added latency of a micro-TLB hit on AR and AW, channel idle | 1 cycle | 1 cycle | `make test` (`top_latency` AddedLatency) |
+| Added latency of a same-page-filter or micro-TLB hit on AR and AW, channel idle | 1 cycle | 1 cycle | `make test` (`top_latency` AddedLatency) |
 | Added latency of a micro-TLB hit that is free to issue, on AR in the cycle after its channel chose a table entry, and in every cycle of a stream of read hits past a staged read | 1 cycle | 1 cycle | `make test` (`top_latency` HitAfterTableChoice, `top_issue_stage` ReadHitsPastStagedRead) |
 | Added latency of a main-TLB hit, no other traffic | 6 cycles | 10 cycles | `make test` (`top_latency`) |
 | Added latency of a main-TLB hit whose answer meets a table choice of its channel or an address handshake on it, or whose request meets a queued prefetch | 8, 7 and 7 cycles | 10 cycles | `make test` (`top_latency` AnswerAfterTableChoice, `top_issue_stage` AnswerInHandshakeCycle, `top_latency` MissAfterPrefetch) |
@@ -224,7 +224,8 @@ Limits of the proofs, the reference model and the tests
 | Some checks of `top_prq_races` count a record write as issued before a write error or a disable when its AWVALID rose by then, and accept a page request presented during a drain that is not taken at its first chance | a write whose AWVALID has risen cannot be withdrawn, and the test cannot hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
 | An early PRGR's fields are compared with its command only by the command-queue unit testbench and the top-level tests | the proof's check of the offered payload repeats the register it is read from, and no bound assertion reads the command buffer |
 | The reference model predicts PQ_STATUS.BUSY from the record writes seen on the walker port | a record queued inside the block before its write is issued is not visible at the ports, so tests wait for BUSY instead of predicting each cycle of it |
-| No mutant row was drawn on the lines that this landing added | the rows whose lines moved follow them; a new draw adds rows that each must be killed or proved equivalent, and both waivers are taken |
+| The latency tests check each figure against its limit and not its exact value, and some check less than the case they name. `top_ports` FourPortsMissTogether asserts neither the one-cycle handshakes nor the TLB counters, `top_latency` AddedLatency asserts that one of its four main-TLB accesses, not each, took more than a cycle, and times a same-page-filter hit on AW and no micro-TLB hit, MissAfterPrefetch does not assert the one cycle it prints, and the four-port check of second probes accepts 5 to 8 SRAM reads | the figures in the documents are read from the lines these suites print, so a figure that moved within its limit would leave a document stale with no suite failing. A 1-cycle micro-TLB hit on AW is asserted by `top_issue_stage` WriteHitsBehindStagedWrite |
+| No mutant row was drawn on the lines added since the last draw | the rows whose lines moved follow them; a new draw adds rows that each must be killed or proved equivalent, and both waivers are taken |
 | `lgn_main_tlb.sv` holds about 647 lines of logic, past the split size of about 600 | the PIN-fill report and the update port were moved into modules of their own; the remaining stages share the pipeline registers and were not split in this landing |
 | `top_issue_stage` HitPastStagedReadAtFlip places the flip marker to within one cycle of the hit's handshake, and assumes walks of fixed length | the flip is not seen at the ports, and the test finds it from the staged read's downstream page |
 | `top_dirty_fill` cannot see at the ports whether the fill of a write overwrote an unpinned clean entry, and assumes that an unpinned entry stays while its set has free ways | the specification gives no replacement rule; the pinned cases show a missing overwrite, and the unit testbenches of the micro-TLB and the main TLB check the overwrite exactly |
