@@ -2,7 +2,7 @@ import pyuvm
 from images import MIB2
 from test_top_ports import PredictorTest, large_pages, small_pages
 
-# 4 KiB set index apart from the 2 MiB set index
+# 1 MiB into each page, so that VA[20:12] differs from VA[29:21]
 LARGE_PAGE_OFFSET = MIB2 // 2
 
 
