@@ -130,9 +130,9 @@ limits of the customer's requirements.
 | Main-TLB SRAM reads per translation, streaming | 1/16.4 (Sv39), 1/16.0 (nested) | at most 1/8 | `make test` (`top_perf`) |
 | RTL line and branch coverage | 99.7% of lines (4,075 of 4,089), 99.3% of branches (1,190 of 1,198), all 43 cover points hit | 90% each, every cover point | `make coverage` |
 | Formal proofs | 61 tasks of 15 harnesses pass, 56 unbounded proofs and 5 cover tasks (listed in `formal/README.rst`) | every proof decided, every cover reached | `make formal` |
-| Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). No row was drawn on this landing's new lines, and the rows whose lines moved follow them | all but two waived | `make mutants` |
+| Mutants killed | 41 of 43 rows killed and 2 waived as equivalent. The waived rows are m12 (padding beats that are never sent) and m39 (a barrier test on slots that are always valid). No row was drawn on the lines added since the last draw, and the rows whose lines moved follow them | all but two waived | `make mutants` |
 | Full-design synthesis at the slow corner, 2.6 ns | four runs of the final RTL (default seed and `SYNTH_SEED` 1, 2 and 3) give 617,182 to 619,029 cells, an area of 99,412 to 99,497 um2 and worst setup slacks of 20.5, 171.3, 81.4 and 148.6 ps, with no failing endpoint | no negative slack | `make synth` |
-| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 220.7 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,823 and 35,062 cells). The three units whose sources changed in this landing (walk cache, main TLB and power controller) were laid out on the final RTL, and the other nine keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
+| Layout unit by unit | 12 of 12 units laid out with every net routed and no router DRC violation, worst setup slack 220.7 ps at WC and hold 15.8 ps at BC, and each routed netlist proved equal to its RTL. The TBU, the main TLB and the walker are laid out at the reduced sizes of `syn/README.rst` (37,854, 33,823 and 35,062 cells). The walk cache, the main TLB and the power controller, whose sources changed last, were laid out on the current RTL, and the other nine keep their earlier figures | every net routed, no DRC, no negative slack | `make pnr` |
 | Gate-level check of the synthesized netlist (final RTL, default seed) | the top-level test `BypassAndFaultAll` and the reset from unknown state pass, in about 16 minutes on a loaded machine | one top-level test, every control output known after reset | `make gatesim` |
 
 The idle figure counts cycles in which every gated enable is off, which is
@@ -186,7 +186,7 @@ Checks that the release runs outside CI
 
 | Item | Reason |
 | --- | --- |
-| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. For this landing `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, both on the final RTL. `make pnr` ran for the three units whose sources changed (results above and in `syn/README.rst`). `make model` and `make model-variants` were not run, because neither protocol model covers what changed (the walk cache's invalidation scope, the replace hint of the main TLB and the quiesce busy flag); their figures below are from earlier landings |
+| `make synth`, `make pnr`, `make gatesim`, `make model` and `make model-variants` run outside CI | together they take over two hours. This landing changed no RTL. On the current RTL `make synth` ran at the four seeds given above and `make gatesim` on the default seed's netlist, and `make pnr` ran for the three units whose sources changed last (results above and in `syn/README.rst`). `make model` and `make model-variants` were not run on it, because neither protocol model covers those changes (the walk cache's invalidation scope, the replace hint of the main TLB and the quiesce busy flag); their figures below are from earlier RTL |
 | `lgn_tbu`, `lgn_main_tlb` and `lgn_ptw` are laid out at reduced sizes only (`make pnr`), and the main TLB with a superpage array of 8 entries instead of 16 | at the shipped sizes they are past the 40,000 cells taken whole (`syn/README.rst`); the main TLB's victim stage reads its set state through a second set decoder, which took it to 40,893 cells at 256 sets and 16 superpage entries |
 | The pipeline model's alternatives run cut down, with one address invalidation and no PIN, and `FORCE_ONLY_WHEN_FULL` also without lookups of the second page. `CLEAR_BEATS_FILL` ran clean in 1,356,586 states (267 s under heavy load) and `FORCE_ONLY_WHEN_FULL` in 765,657 states (225 s), each reaching the model's four cover points (`make model-variants`) | without PINs the fill hold and the PIN clash of the alternatives are checked only at the design's forced level. A copy of `FORCE_ONLY_WHEN_FULL` that kept the PINs ran clean but took 917 s of CPU |
 | The pipeline model itself took 474 s in `make model` at a load of 7 to 13, past five minutes, and its variants `HOLD_READ_DATA` and `NO_PIN_ENTRY` took 472 and 302 s | it took 264 s on an idle machine before the page-request interface; its state count (4,594,631) did not change, and it was not cut further |
@@ -224,9 +224,9 @@ Limits of the proofs, the reference model and the tests
 | Some checks of `top_prq_races` count a record write as issued before a write error or a disable when its AWVALID rose by then, and accept a page request presented during a drain that is not taken at its first chance | a write whose AWVALID has risen cannot be withdrawn, and the test cannot hold the channel closed for the whole drain. The context miss buffer's 18 entries are reached by timing and not counted |
 | An early PRGR's fields are compared with its command only by the command-queue unit testbench and the top-level tests | the proof's check of the offered payload repeats the register it is read from, and no bound assertion reads the command buffer |
 | The reference model predicts PQ_STATUS.BUSY from the record writes seen on the walker port | a record queued inside the block before its write is issued is not visible at the ports, so tests wait for BUSY instead of predicting each cycle of it |
-| The latency tests check each figure against its limit and not its exact value, and some check less than the case they name. `top_ports` FourPortsMissTogether asserts neither the one-cycle handshakes nor the TLB counters, `top_latency` AddedLatency asserts that one of its four main-TLB accesses, not each, took more than a cycle, and times a same-page-filter hit on AW and no micro-TLB hit, MissAfterPrefetch does not assert the one cycle it prints, and the four-port check of second probes accepts 5 to 8 SRAM reads | the figures in the documents are read from the lines these suites print, so a figure that moved within its limit would leave a document stale with no suite failing. A 1-cycle micro-TLB hit on AW is asserted by `top_issue_stage` WriteHitsBehindStagedWrite |
+| The latency tests check most figures against their limit and not their exact value. `top_ports` FourPortsMissTogether checks neither that its four handshakes fall in one cycle nor the TLB counters. `top_latency` AddedLatency requires only one of its four main-TLB accesses to take more than a cycle, and its AW case is a same-page-filter hit. MissAfterPrefetch does not check the one added cycle that it prints. `top_ports_second_probe` accepts 5 to 8 SRAM reads | the figures in the documents are read from the lines these suites print, so a figure that moves within its limit fails no suite. A 1-cycle micro-TLB hit on AW is checked by `top_issue_stage` WriteHitsBehindStagedWrite |
 | No mutant row was drawn on the lines added since the last draw | the rows whose lines moved follow them; a new draw adds rows that each must be killed or proved equivalent, and both waivers are taken |
-| `lgn_main_tlb.sv` holds about 647 lines of logic, past the split size of about 600 | the PIN-fill report and the update port were moved into modules of their own; the remaining stages share the pipeline registers and were not split in this landing |
+| `lgn_main_tlb.sv` holds about 647 lines of logic, past the split size of about 600 | the PIN-fill report and the update port were moved into modules of their own; the remaining stages share the pipeline registers and were not split |
 | `top_issue_stage` HitPastStagedReadAtFlip places the flip marker to within one cycle of the hit's handshake, and assumes walks of fixed length | the flip is not seen at the ports, and the test finds it from the staged read's downstream page |
 | `top_dirty_fill` cannot see at the ports whether the fill of a write overwrote an unpinned clean entry, and assumes that an unpinned entry stays while its set has free ways | the specification gives no replacement rule; the pinned cases show a missing overwrite, and the unit testbenches of the micro-TLB and the main TLB check the overwrite exactly |
 | The quiesce-exit checks of `top_reset` cannot fail from a missing start-up count alone | no unit needs a clock edge at the end of a hold in this RTL; the checker's `a_wake_hold` covers that part of the rule |
