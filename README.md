@@ -82,10 +82,10 @@ the protocol models `doc/protocol_model.rst`. Software sees the block through
 
 The test command is `make lint test elab formal coverage mutants`. `.ci/run`
 installs the Debian and Python packages that the checks use and runs it. On
-a clean clone of the final RTL of this landing, on eight cores shared with
-a gate-level run, it ran in 33 minutes, of which `make formal` took 5 and
-`make coverage` 11. Of its 466 tests 462 passed, and the 4 of
-`top_ports_second_probe` failed as a listed known issue.
+a clean clone of this landing, on eight cores, it ran in 20 minutes, of
+which `make formal` took 4. Of its 466 tests 462 passed, and the 4 of
+`top_ports_second_probe` failed as a listed known issue. Only a comment of
+that suite and this file changed after the run.
 
 | Target | What it does |
 | --- | --- |
