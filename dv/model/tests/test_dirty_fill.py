@@ -1,9 +1,8 @@
 import pytest
-from images import GIB1, KIB4, MIB2, READ_WRITE, Image
-from test_model import enable_queues, submit
+from images import GIB1, KIB4, MIB2, READ_WRITE
+from test_model import enable_queues, model_with_directory, submit
 
-from lgn_model import IommuModel
-from lgn_model.formats import PTE_A, PTE_D, PTE_R, PTE_U, PTE_W, Access, Command, DeviceContext, Mode, Opcode, PinStatus, Reg
+from lgn_model.formats import PTE_A, PTE_D, PTE_R, PTE_U, PTE_W, Access, Command, DeviceContext, Mode, Opcode, PinStatus
 
 DID = 6
 VMID = 4
@@ -15,11 +14,7 @@ CLEAN = PTE_R | PTE_W | PTE_A | PTE_U
 
 @pytest.fixture
 def block():
-    model = IommuModel()
-    image = Image(model)
-    directory = image.make_directory()
-    model.write_register(Reg.DDT_BASE_LO, directory.base)
-    model.write_register(Reg.CTRL, 0x02)
+    model, image, directory = model_with_directory(0x02)
     ring, _ = enable_queues(model, image)
     table = image.stage1("sv39")
     directory.set_context(DID, DeviceContext(mode=Mode.S1, ade=True, vmid=VMID, asid=ASID, s1_root_ppn=table.root_ppn))

@@ -23,14 +23,19 @@ DID = 5
 PAGE_VA = 0x8040_3000
 
 
-@pytest.fixture
-def setup():
+def model_with_directory(ctrl):
+    """A model with its device directory at DDT_BASE and CTRL as given."""
     model = IommuModel()
     image = Image(model)
     directory = image.make_directory()
     model.write_register(Reg.DDT_BASE_LO, directory.base)
-    model.write_register(Reg.CTRL, 0x12)
+    model.write_register(Reg.CTRL, ctrl)
     return model, image, directory
+
+
+@pytest.fixture
+def setup():
+    return model_with_directory(0x12)
 
 
 def stage1_device(setup, did=DID, asid=7, vmid=3, **options):

@@ -1,5 +1,6 @@
 import pytest
-from images import KIB4, READ_WRITE, Image
+from images import KIB4, READ_WRITE
+from test_model import model_with_directory
 
 from lgn_model import IommuModel
 from lgn_model.formats import (
@@ -28,12 +29,7 @@ PAGE_VA = 0x8040_3000
 
 @pytest.fixture
 def setup():
-    model = IommuModel()
-    image = Image(model)
-    directory = image.make_directory()
-    model.write_register(Reg.DDT_BASE_LO, directory.base)
-    model.write_register(Reg.CTRL, 0x12)
-    return model, image, directory
+    return model_with_directory(0x12)
 
 
 def device(setup, did=DID, pre=True, **options):

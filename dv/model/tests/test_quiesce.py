@@ -1,8 +1,7 @@
 import pytest
-from images import KIB4, READ_WRITE, Image
-from test_model import enable_queues, stage1_device, submit
+from images import KIB4, READ_WRITE
+from test_model import enable_queues, model_with_directory, stage1_device, submit
 
-from lgn_model import IommuModel
 from lgn_model.formats import PTE_U, Access, Cause, Command, FaultRecord, Opcode, PinStatus, Reg
 
 DID = 5
@@ -11,11 +10,7 @@ PAGE = 0x0380_0000
 
 @pytest.fixture
 def warm():
-    model = IommuModel()
-    image = Image(model)
-    directory = image.make_directory()
-    model.write_register(Reg.DDT_BASE_LO, directory.base)
-    model.write_register(Reg.CTRL, 0x02)
+    model, image, directory = model_with_directory(0x02)
     ring, _ = enable_queues(model, image)
     table = stage1_device((model, image, directory))
     pages = [image.data_page() for _ in range(4)]

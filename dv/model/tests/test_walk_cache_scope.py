@@ -1,9 +1,8 @@
 import pytest
-from images import KIB4, READ, Image
-from test_model import enable_queues, submit
+from images import KIB4, READ
+from test_model import enable_queues, model_with_directory, submit
 
-from lgn_model import IommuModel
-from lgn_model.formats import PAGE_SHIFT, PTE_U, Access, Command, DeviceContext, Mode, Opcode, Reg
+from lgn_model.formats import PAGE_SHIFT, PTE_U, Access, Command, DeviceContext, Mode, Opcode
 
 DID = 0x55
 VMID = 21
@@ -18,11 +17,7 @@ DATA_GPA = 0x4000_0000
 @pytest.fixture
 def nested():
     """A nested Sv39 device whose stage-1 leaf table is then moved to a new system page."""
-    model = IommuModel()
-    image = Image(model)
-    directory = image.make_directory()
-    model.write_register(Reg.DDT_BASE_LO, directory.base)
-    model.write_register(Reg.CTRL, 0x02)
+    model, image, directory = model_with_directory(0x02)
     ring, _ = enable_queues(model, image)
     stage2 = image.stage2("sv39x4")
     space, allocator = image.guest_space(stage2, (GUEST_TABLES, GUEST_TABLES + 0x1_0000))
